@@ -1,0 +1,72 @@
+# ============================================================================
+# Makefile : lint, test, elab and flow targets
+# ============================================================================
+
+SHELL      := /bin/bash
+BUILD      ?= build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+JOBS       ?= $(shell nproc)
+SEED       ?= 1
+
+RTL_INC    := rtl/include
+COMMON_RTL := rtl/common/mdt_rst_sync.v rtl/common/mdt_ram_sp.v \
+              rtl/common/mdt_ram_2p.v rtl/common/mdt_ram_sp_macro.v \
+              rtl/common/mdt_ram_2p_macro.v \
+              rtl/common/mdt_fifo.v rtl/common/mdt_mul2.v \
+              $(wildcard rtl/common/mdt_div.v)
+COMMON_CHK := dv/checkers/mdt_fifo_chk.sv dv/checkers/mdt_ram_chk.sv
+
+VL_BUILD_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
+                  -Wno-style --x-assign unique --x-initial unique \
+                  -DMDT_RAM_MODEL -I$(RTL_INC) -Idv/common -Idv/model \
+                  -Idv/checkers -CFLAGS -O1
+VL_RUN_FLAGS   := +verilator+rand+reset+2
+
+BENCHES :=
+TESTS   :=
+KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
+
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/top/top.mk
+
+.PHONY: all lint test elab benches clean help $(TESTS)
+
+all: lint test elab
+
+help:
+	@echo "make lint | test | elab | test-<bench> | run-<bench>.<case> | list"
+
+list:
+	@for t in $(TESTS); do echo $$t; done
+
+# ----------------------------------------------------------------------------
+# Benches: one Verilator build each
+# ----------------------------------------------------------------------------
+define BENCH_RULES
+$(BUILD)/$(1)/V$$($(1)_TOP): $$($(1)_SRCS) $$(wildcard $(RTL_INC)/*.vh) $$($(1)_DEPS)
+	@mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) $(VL_BUILD_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
+	  -Mdir $(BUILD)/$(1)/obj -o ../V$$($(1)_TOP) $(COMMON_CHK) $$($(1)_SRCS) \
+	  > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+
+bench-$(1): $(BUILD)/$(1)/V$$($(1)_TOP)
+
+test-$(1): bench-$(1)
+	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $$(filter $(1).%,$(TESTS))
+endef
+
+$(foreach b,$(BENCHES),$(eval $(call BENCH_RULES,$(b))))
+
+bench_of = $(firstword $(subst ., ,$(1)))
+
+run-%:
+	@$(MAKE) --no-print-directory bench-$(call bench_of,$*)
+	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $*
+
+test: $(addprefix bench-,$(BENCHES))
+	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $(TESTS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,60 @@
+// ============================================================================
+// mdt_ram_chk.sv : RAM wrapper access checks
+// ============================================================================
+
+module mdt_ram_2p_chk #(
+    parameter int DEPTH = 1024
+) (
+    input logic clk,
+    input logic ram_wr_en,
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] ram_wr_addr,
+    input logic ram_rd_en,
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] ram_rd_addr
+);
+
+  // A macro gives undefined read data on a same-address collision
+  a_no_collision :
+  assert property (@(posedge clk) !(ram_wr_en && ram_rd_en && ram_wr_addr == ram_rd_addr))
+  else $error("TEST FAILED: read and write of one address in one cycle (%m)");
+
+  a_wr_addr_range :
+  assert property (@(posedge clk) ram_wr_en |-> ram_wr_addr < DEPTH)
+  else $error("TEST FAILED: write address out of range (%m)");
+
+  a_rd_addr_range :
+  assert property (@(posedge clk) ram_rd_en |-> ram_rd_addr < DEPTH)
+  else $error("TEST FAILED: read address out of range (%m)");
+
+endmodule
+
+module mdt_ram_sp_chk #(
+    parameter int DEPTH = 1024
+) (
+    input logic clk,
+    input logic ram_en,
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] ram_addr
+);
+
+  a_addr_range :
+  assert property (@(posedge clk) ram_en |-> ram_addr < DEPTH)
+  else $error("TEST FAILED: address out of range (%m)");
+
+endmodule
+
+bind mdt_ram_2p mdt_ram_2p_chk #(
+    .DEPTH(DEPTH)
+) u_mdt_ram_2p_chk (
+    .clk        (clk),
+    .ram_wr_en  (ram_wr_en),
+    .ram_wr_addr(ram_wr_addr),
+    .ram_rd_en  (ram_rd_en),
+    .ram_rd_addr(ram_rd_addr)
+);
+
+bind mdt_ram_sp mdt_ram_sp_chk #(
+    .DEPTH(DEPTH)
+) u_mdt_ram_sp_chk (
+    .clk     (clk),
+    .ram_en  (ram_en),
+    .ram_addr(ram_addr)
+);
