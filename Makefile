@@ -31,7 +31,7 @@ KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/top/top.mk
 
-.PHONY: all lint test elab benches clean help $(TESTS)
+.PHONY: all lint test elab check mutants benches clean help list
 
 all: lint test elab
 
@@ -40,6 +40,32 @@ help:
 
 list:
 	@for t in $(TESTS); do echo $$t; done
+
+# ----------------------------------------------------------------------------
+# Lint and elaboration of the shipped build
+# ----------------------------------------------------------------------------
+TOP_F    := rtl/mdt_top.f
+TOP_SRCS  = $(shell sed -e 's/\#.*//' $(TOP_F))
+
+lint: $(TOP_F)
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -I$(RTL_INC) --top-module mdt_top \
+	  rtl/verilator_waivers.vlt $(TOP_SRCS) > $(BUILD)/lint/verilator.log 2>&1; \
+	  rc=$$?; cat $(BUILD)/lint/verilator.log; \
+	  if [ $$rc -ne 0 ] || grep -q '^%' $(BUILD)/lint/verilator.log; then \
+	    echo "LINT FAIL verilator"; exit 1; else echo "LINT PASS verilator"; fi
+	$(SLANG) -I$(RTL_INC) --top mdt_top -Weverything -Wno-unused-but-set-net \
+	  $(TOP_SRCS) > $(BUILD)/lint/slang.log 2>&1; \
+	  rc=$$?; cat $(BUILD)/lint/slang.log; \
+	  if [ $$rc -ne 0 ] || grep -q 'warning\|error' $(BUILD)/lint/slang.log; then \
+	    echo "LINT FAIL slang"; exit 1; else echo "LINT PASS slang"; fi
+
+elab: $(TOP_F)
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl > /dev/null 2>&1; \
+	  rc=$$?; tail -20 $(BUILD)/elab/yosys.log; \
+	  if [ $$rc -ne 0 ] || ! grep -q 'ELAB CLEAN' $(BUILD)/elab/yosys.log; then \
+	    echo "ELAB FAIL"; exit 1; else echo "ELAB PASS"; fi
 
 # ----------------------------------------------------------------------------
 # Benches: one Verilator build each
@@ -67,6 +93,12 @@ run-%:
 
 test: $(addprefix bench-,$(BENCHES))
 	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $(TESTS)
+
+check:
+	@BUILD=$(BUILD) scripts/check_all.sh
+
+mutants:
+	@scripts/mutants.sh run $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,81 @@
+==============================
+Meerschaum-DTOF Design Review
+==============================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by working concrete cases through
+it: requests meeting on one state, full queues, errors and resets in
+mid-operation, and a recomputation of the budgets. Each finding below was
+shown with a failing case and the plan was changed. The last column names the
+test or run that covers the finding, or says that none has run yet.
+
+The following table lists the findings of the first review.
+
+===== ============================================= ============ =========================================== ==========================================
+Id    Failing case                                  Severity     Fix                                         Test or run
+===== ============================================= ============ =========================================== ==========================================
+DR-1  A frame starts between the writes of a        data         Snapshot per frame. CFG_LOCK makes a        pending
+      multi-register change and runs with half-old  corruption   preparation reuse the previous snapshot
+      and half-new settings
+DR-2  A template job started by LOAD_TPL delays a   missed       Template jobs attach to a CODED frame at    pending
+      running frame past the latency bound, or runs target, data its preparation and are always a full
+      through transforms held as delays in PULSE    corruption   transform at that frame's N
+      mode and stores a time-domain template
+DR-3  A re-transform reads the template buffer      data         Two template buffers. TPL_DATA writes the   pending
+      while firmware rewrites it, or transforms     corruption   staging one and LOAD_TPL swaps them and
+      undefined data after reset                                 sets a valid bit that reset clears
+DR-4  Every bin after the Coates denominator        data         Clamp only the bin where D - h reaches      pending
+      reaches zero is clamped to full scale, which  corruption   zero with h > 0. Later bins are dead, left
+      inflates the background and makes a phantom                out of the background, and no maximum
+      echo                                                       touching them is reported
+DR-5  Circular correlation folds a return at bin 0  data         No CODED maximum is reported above lag      pending
+      into lags near N, a false far point           corruption   N - L
+DR-6  A latency hold on the last shot counts its    missed       Admission rule at the frame's first shot:   pending
+      own waiting time when that shot is dark       target       backlog at most (CFG_SHOTS - 1) x
+                                                                 CFG_PERIOD
+DR-7  Frame end waits for a last-of-shot that may   missed       A channel's shot closes at the gate end     pending
+      come at the end of the 16-bit TDC range       target       plus CFG_TDC_LAT for the histogram
+DR-8  Coates through 1 - h/D loses about 12 LSB at  missed       Form D - h exactly, then y = h/(D - h) and  pending
+      D - h = 1                                     target       c = S ln(1 + y)
+DR-9  The template spectrum RAM gets the last       data         Two bins per word with alternating access   pending
+      template write and the first data read in     corruption   or a two-port RAM, with an assertion
+      adjacent cycles
+DR-10 The flush of 2(N - 1) leaves the FIR          hang,        Flush of 2(N - 1) + 16 samples              pending
+      look-ahead of the last PULSE channel in the   missed
+      lane, so the frame record never comes after   target
+      STOP
+DR-11 A mean of the smallest segments is inflated   missed       Lower median of the segment sums without    pending
+      by wide coded returns and hides a third echo  target       dead bins
+===== ============================================= ============ =========================================== ==========================================
+
+2 Second Review
+===============
+
+A second reading of the plan found six more cases. They are entered here in
+the project's own terms.
+
+===== ============================================= ============ =========================================== ==========================================
+Id    Failing case                                  Severity     Fix                                         Test or run
+===== ============================================= ============ =========================================== ==========================================
+R2-1  After Coates correction late bins carry a     data         The noise term of the threshold is scaled   pending
+      variance about S/D times the counts, so one   corruption   by sqrt(S / D_s) of the segment under the
+      ambient photon late in a 400-shot FIRST_                   filter window, and no maximum whose window
+      PHOTON histogram passes the threshold                      covers the clamped bin is reported
+R2-2  The default forward schedule, chosen for      missed       Low-count SQNR and range error are          pending
+      full-scale histograms, reduces a 400-shot     target       measured; see the known issues for the
+      histogram to a few LSBs                                    schedule rule
+R2-3  A short CODED frame waits at admission for    hang         The template job is queued at preparation,  pending
+      its own template job, which only starts at                 not at admission, and counts in the
+      admission                                                  backlog until fed
+R2-4  A changed forward schedule reuses a template  data         A template job is also attached when the    pending
+      spectrum made with the old gain, so the       corruption   forward schedule differs from the one of
+      threshold is off by a power of two                         the stored spectrum
+R2-5  With every segment holding a dead bin the     data         No threshold is defined. The channel        pending
+      background is undefined and single photons    corruption   reports one no-echo record with the CLAMP
+      pass a zero threshold                                      and NOBG flags
+R2-6  A completely full ring looks empty to         hang         Equal pointers mean empty and the ring is   pending
+      firmware, which then never frees it                        full at RING_SIZE - 1 records, counting
+                                                                 writes in flight
+===== ============================================= ============ =========================================== ==========================================

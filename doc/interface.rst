@@ -1,0 +1,509 @@
+==========================================
+Meerschaum-DTOF Interface Specification
+==========================================
+
+1 Design
+========
+
+Meerschaum-DTOF turns TDC timestamps from 16 channels into ranged point
+records in system memory. It fires the laser, builds one histogram per
+channel and frame in a ping-pong buffer, corrects first-photon pile-up,
+correlates each histogram with a single-pulse filter (PULSE mode) or a coded
+template (CODED mode), finds up to four echoes per channel and writes 128-bit
+records to a ring in memory over AXI4. Firmware controls it over APB4 and is
+told of each finished frame by one level interrupt.
+
+Everything in this document is seen at the ports and registers. The
+arithmetic of the processing chain is given in section 9 and, in full bit
+detail, in the Lane Front, Transforms and Peak Detection datasheets, section
+"Arithmetic" of each.
+
+2 Ports
+=======
+
+Every signal is synchronous to ``clk`` (80 MHz). There is one clock domain.
+
+The following table lists the clock, reset, TDC and laser ports.
+``NC`` is the channel count (16).
+
+=================== ===== ========= ============================================
+Port                Dir   Width     Description
+=================== ===== ========= ============================================
+clk                 in    1         clock, 80 MHz
+rst_n               in    1         reset, active low, asynchronous assertion
+tdc_valid           in    NC        event present on channel c (bit c)
+tdc_time            in    16 x NC   timestamp, 125 ps LSB, relative to the
+                                    actual laser fire; channel c in bits
+                                    [16c+15:16c]
+tdc_last            in    NC        last-of-shot of channel c
+laser_fire          out   1         one-cycle fire strobe
+laser_dither        out   8         dither delay in 1 ns units, valid with
+                                    laser_fire and held until the next fire
+laser_shot_id       out   16        shot ID, valid with laser_fire and held
+irq                 out   1         level interrupt
+=================== ===== ========= ============================================
+
+The following table lists the APB4 slave ports. The slave decodes a 4 KB
+space (PADDR[11:0]).
+
+=========== ===== ======= ====================================================
+Port        Dir   Width   Description
+=========== ===== ======= ====================================================
+paddr       in    12      byte address, word aligned
+psel        in    1       select
+penable     in    1       access phase
+pwrite      in    1       write
+pwdata      in    32      write data
+pstrb       in    4       byte strobes of a write
+pprot       in    3       ignored
+prdata      out   32      read data, valid in the access phase
+pready      out   1       high outside reset (no wait states), low in reset
+pslverr     out   1       error response, valid with pready in the access phase
+=========== ===== ======= ====================================================
+
+The following table lists the AXI4 write master ports. There is no read
+channel. Constant outputs are listed with their values.
+
+=============== ===== ======= =================================================
+Port            Dir   Width   Description
+=============== ===== ======= =================================================
+m_axi_awvalid   out   1       address valid
+m_axi_awready   in    1       address ready
+m_axi_awid      out   4       always 0
+m_axi_awaddr    out   32      burst start address, 8-byte aligned
+m_axi_awlen     out   8       beats minus one, at most 15
+m_axi_awsize    out   3       always 3 (8 bytes)
+m_axi_awburst   out   2       always 1 (INCR)
+m_axi_awlock    out   1       always 0
+m_axi_awcache   out   4       always 4'b0011
+m_axi_awprot    out   3       always 0
+m_axi_awqos     out   4       always 0
+m_axi_awregion  out   4       always 0
+m_axi_wvalid    out   1       write data valid
+m_axi_wready    in    1       write data ready
+m_axi_wdata     out   64      write data
+m_axi_wstrb     out   8       always 8'hFF
+m_axi_wlast     out   1       last beat of a burst
+m_axi_bvalid    in    1       response valid
+m_axi_bready    out   1       response ready
+m_axi_bid       in    4       response ID, expected 0
+m_axi_bresp     in    2       response, OKAY (0) expected
+=============== ===== ======= =================================================
+
+A burst never crosses a 4 KB boundary or the end of the ring, and at most
+eight bursts are outstanding. The order of address and data follows the AXI4
+rules, so write data may be offered before its address is accepted.
+
+3 Reset
+=======
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer, so the block leaves reset on the second rising edge of ``clk``
+after ``rst_n`` rises. Reset returns every unit to idle, clears every counter,
+status and interrupt bit, sets every register to its reset value and clears
+the template valid bit. RAM contents are undefined after reset.
+
+While the block is in reset no port accepts or starts a transfer:
+``pready`` is low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``laser_fire`` are
+low, ``m_axi_bready`` is low, and TDC inputs are ignored. A burst that was
+outstanding when reset was asserted is abandoned; its response, if it still
+arrives, is ignored. After reset the histogram banks are swept to zero for
+1,024 cycles (STATUS.SWEEP). TDC events are ignored during the sweep, APB
+accesses are served, and a RUN command written during the sweep takes effect
+when the sweep ends.
+
+4 TDC and Laser Contract
+========================
+
+4.1 Laser
+---------
+
+A shot starts with a one-cycle ``laser_fire`` strobe. The laser fires
+``laser_dither`` x 1 ns after the strobe. ``laser_shot_id`` is 0 for the first
+fire after reset and increases by one per fire (modulo 2^16).
+
+With CFG_MODE.DITHER set, the dither of each fire is bits 7:0 of a 16-bit
+Fibonacci LFSR with the polynomial x^16 + x^14 + x^13 + x^11 + 1. The LFSR is
+loaded with CFG_DITHER_SEED when RUN is accepted while no frame is acquiring,
+and advances once after every fire as ``lfsr <= {lfsr[14:0], lfsr[15] ^
+lfsr[13] ^ lfsr[12] ^ lfsr[10]}``. Without DITHER the dither is 0 (the LFSR
+still advances).
+
+4.2 TDC
+-------
+
+Each channel reports photons of the current shot as events (``tdc_valid``
+with ``tdc_time``), at most one per cycle. A timestamp is in 125 ps units and
+is relative to the actual fire time (strobe plus dither), so no dither
+correction is needed. An event is presented at most CFG_TDC_LAT cycles after
+the photon's time. Every enabled channel signals ``tdc_last`` exactly once per
+shot, either together with its last event or alone, and may report photons up
+to the end of the 16-bit range (655 cycles). The TDC cannot be stalled. An
+event of a channel after its last-of-shot and before the next fire is
+outside the contract and is discarded.
+
+5 Acquisition
+=============
+
+5.1 Shots and frames
+--------------------
+
+A frame is CFG_SHOTS shots. Shots are fired CFG_PERIOD cycles apart, but a
+shot is never fired before every enabled channel has signalled last-of-shot
+for the previous one. If an enabled channel has not signalled last-of-shot
+1,024 cycles after a fire, the shot is closed anyway: SHOT_TMO is raised,
+STAT_SHOT_TMO is incremented and the frame record's SHOT_TMO flag is set.
+
+The frames alternate between histogram buffers 0 and 1. The settings of a
+frame are captured into a snapshot when the frame is prepared (section 6.1),
+and the frame's acquisition and processing use only that snapshot.
+
+5.2 Event acceptance
+--------------------
+
+An event is taken into the histogram when a frame is acquiring, its channel
+is enabled in the frame's CFG_CH_EN, the sweep is over, the channel's shot is
+open, and the following rules keep it. N is CFG_BINS.
+
+1. FIRST_PHOTON mode: the first event of a shot uses up the shot, whatever
+   its timestamp. Later events of that shot are discarded. MULTI_EVENT mode
+   keeps every event.
+2. An event with timestamp < CFG_GATE is discarded. In FIRST_PHOTON mode, if
+   it is the first event of its shot, it counts as an early shot of its
+   channel.
+3. The bin is (timestamp - CFG_GATE) >> log2(CFG_BINW). A bin >= N is
+   discarded and counted as out of gate (CH_OOG).
+4. The event enters the channel's 16-entry FIFO. If the FIFO is full the
+   event is lost: STAT_DROP, the channel's drop count and the frame's drop
+   count are incremented and TDC_DROP is raised. Otherwise it is accepted
+   (counted in CH_RATE) and its bin is incremented, saturating at 4,095.
+
+The FIFO drains at one event per cycle per channel for distinct 2-bin words,
+so one event per 4 cycles per channel with bursts of 4 back to back is never
+lost.
+
+5.3 Shot close and frame end
+----------------------------
+
+For the histogram a channel's shot closes at the gate end, which is
+CFG_TDC_LAT + ceil((8 x dither + CFG_GATE + N x CFG_BINW) / 100) cycles
+after the fire strobe, or at its last-of-shot if that comes first. Events
+after the close are discarded. When every enabled channel has closed the last
+shot of the frame, the frame's histograms are complete, so the time from the
+last accepted event to the start of processing is bounded by the gate span
+and not by the TDC range.
+
+6 Frame Scheduling
+==================
+
+6.1 Preparation, admission and stalls
+-------------------------------------
+
+While running, the next frame is prepared when its buffer is free, the
+previous frame's histograms are complete and drained, and the sweep is over.
+Preparation takes the snapshot of every CFG_* register, the FIR coefficients
+and a new frame number (0 for the first frame after reset). While CFG_LOCK is
+set a preparation takes the settings of the previous snapshot again, so a
+change spanning several registers is applied all at once when CFG_LOCK is
+cleared.
+
+A CODED frame needs a template spectrum made from the current committed
+template at the frame's N and forward scaling schedule. If the stored
+spectrum is stale (LOAD_TPL since it was made) or was made at another N or
+CFG_SCALE_FWD, a template job is queued at preparation. A CODED frame
+prepared with no valid template raises NO_TPL, gets no template job, and
+all its channel records carry the NOTPL flag with no echoes. PULSE frames
+never queue a template job.
+
+The frame's first shot is fired when the frame is admitted: its buffer is
+free and the processing backlog is at most (CFG_SHOTS - 1) x CFG_PERIOD
+cycles. The backlog is the number of samples still to be fed to the busier
+processing lane, counting N per channel job and template job and 2(N - 1) +
+16 per flush. A frame whose first shot is due but not admitted is held:
+STAT_STALL counts held frames and the frame record carries the held cycles.
+Because the first shot waits for the backlog, the lanes are idle when a frame
+completes, and its latency is its own processing time.
+
+6.2 Latency
+-----------
+
+The latency from the last accepted timestamp of a frame to the write
+response of its frame record is at most 21,500 cycles at N = 2,048 and 6,000
+cycles at N = 512, with 16 enabled channels and a memory that answers
+without stalls. Measured figures are listed in the README with the make
+target that measured them.
+
+6.3 RUN and STOP
+----------------
+
+RUN starts preparing frames continuously. RUN while running is ignored. STOP
+stops preparation. The frame being acquired completes and is processed, and
+a frame already prepared still runs. STATUS.RUNNING is high from the accepted
+RUN to the STOP. STATUS.BUSY is high while any frame is prepared, acquiring
+or processing, or any record is queued or outstanding.
+
+7 Records
+=========
+
+Records are 128 bits and are written as two 64-bit beats, bits 63:0 first,
+at the lower address. Unused bits are zero. Every enabled channel of a frame
+writes its echo records in range order (nearest first, at most four) or one
+no-echo record, and the frame ends with one frame record written after every
+record of the frame. Records of channels on different lanes may interleave.
+
+The following table gives the echo and no-echo record.
+
+=========== ========= ======================================================
+Field       Bits      Description
+=========== ========= ======================================================
+type        3:0       1 echo, 2 no-echo
+channel     7:4       channel
+index       9:8       echo index in range order (0 for no-echo)
+flags       19:12     bit 0 EDGE, 1 HSAT, 2 CLAMP, 3 ASAT, 4 NOTPL, 5 NOBG
+frame       47:32     frame number
+snr         63:48     signal to noise ratio, U8.8, saturating
+range       82:64     range in bins, U11.8 (1/256 bin)
+amplitude   113:96    correlation value at the peak, signed
+=========== ========= ======================================================
+
+The flags mean: EDGE, the peak is at lag 0 or, in PULSE mode, above N - 16,
+and is not interpolated; HSAT, a bin of the channel's histogram was at 4,095;
+CLAMP, the pile-up correction reached a zero denominator and later bins are
+dead; ASAT, an arithmetic stage saturated on the channel's data; NOTPL, a
+CODED frame without a valid template; NOBG, no background segment was free of
+dead bins, so no threshold exists and no echo is reported.
+
+The following table gives the frame record.
+
+=========== ========= ======================================================
+Field       Bits      Description
+=========== ========= ======================================================
+type        3:0       15
+flags       15:8      bit 0 CODED, 1 FIRST_PHOTON, 2 NOTPL, 3 SHOT_TMO,
+                      4 REC_DROP, 5 buffer index
+count       22:16     records of this frame offered to the ring before the
+                      frame record, dropped ones included
+frame       47:32     frame number
+drops       79:64     TDC events lost in this frame, saturating
+stall       95:80     cycles the first shot was held, saturating
+saturated   111:96    histogram bins read at 4,095, saturating
+=========== ========= ======================================================
+
+8 Ring
+======
+
+The ring holds RING_SIZE records of 16 bytes from RING_BASE. RING_HEAD is the
+index of the next slot whose write response has not yet returned, and
+firmware writes RING_TAIL with the index of the next slot it will read.
+Equal pointers mean an empty ring. The ring is full when it holds
+RING_SIZE - 1 records, counting records whose writes are issued but not
+answered, so one slot always stays free. A record that reaches the head of
+the record FIFO while the ring is full is dropped, and so is a record that
+finds the record FIFO (65 records) full. A drop increments STAT_REC_DROP,
+raises REC_DROP and sets REC_DROP in the frame record of its frame. A
+dropped frame record raises REC_DROP and no FRAME_DONE.
+
+RING_HEAD advances as write responses return, in order. A response other
+than OKAY raises AXI_ERR and increments STAT_AXI_ERR, and the ring still
+advances. FRAME_DONE is raised and STAT_FRAMES incremented when the frame
+record's response returns.
+
+9 Processing
+============
+
+Each enabled channel's histogram of N bins is processed by one of two lanes.
+The enabled channels in ascending order are dealt alternately to lane 0 and
+lane 1.
+
+FIRST_PHOTON histograms are corrected for pile-up. With S = CFG_SHOTS, E the
+channel's early shots and h the count of a bin, D = S - E - (sum of the
+counts of earlier bins) is the number of shots still armed at that bin, and
+the corrected value is c = S ln(1 + h / (D - h)) = -S ln(1 - h / D) in U12.4.
+The bin where D - h reaches zero with h > 0 is clamped to full scale (CLAMP),
+and every later bin is dead (value 0). MULTI_EVENT histograms are used as
+counts (c = 16 h in U12.4).
+
+The background of a channel is found from 16 equal segments. Segments that
+hold a dead or the clamped bin are left out, and the background per bin is
+the lower median of the remaining segment sums divided by the segment length.
+
+PULSE mode filters the corrected histogram with the 16-tap FIR, y[k] = sum
+over j of c_j x[k + j], with samples past the channel end taken as zero.
+CODED mode computes the circular correlation with the template over N bins,
+y[k] = sum over n of t[n] x[(n + k) mod N], through a forward transform, a
+product with the conjugate template spectrum and an inverse transform.
+
+Peaks are local maxima above the threshold T = G (b W1 + k sqrt(b W2 S /
+D_s)), where b is the background, W1 and W2 are the sum and the sum of squares
+of the FIR coefficients or the template, k = CFG_PK_K, D_s is the armed-shot
+count at the end of the segment under the filter window (S in MULTI_EVENT
+mode), and G is the known power-of-two gain of the path. Of two maxima closer
+than CFG_PK_SEP bins the larger wins, the nearer on a tie, and the first four
+in range order are reported. CODED mode reports no maximum above lag N - L
+(L the template length), and no maximum is reported whose filter window
+touches a dead bin. The range is refined by parabolic interpolation to 1/256
+bin.
+
+The bit-exact definition of every step is given in the Lane Front, Transforms
+and Peak Detection datasheets.
+
+10 Registers
+============
+
+All registers are 32 bits wide at word-aligned byte offsets. An access to an
+undefined offset, a write to a read-only register and a write of an illegal
+value complete with PSLVERR and change nothing. PSTRB selects the bytes of a
+read-write register that are written, and the legality check applies to the
+resulting value. A write with PSTRB = 0 changes nothing and completes without
+error. Reads of write-only registers return 0.
+
+The following table gives the register map. Access types are RW (read-write),
+RO (read-only), WO (write-only) and W1C (write one to clear).
+
+========= ================= ====== ============ ==================================
+Offset    Name              Access Reset        Legal values and meaning
+========= ================= ====== ============ ==================================
+0x000     ID                RO     0x4D445401   block identifier
+0x004     CMD               WO     0            bit 0 RUN, 1 STOP, 2 LOAD_TPL,
+                                                3 CLR_STAT; RUN with STOP illegal
+0x008     STATUS            RO     0            see section 10.1
+0x00C     IRQ_STATUS        W1C    0            bits 5:0, causes of section 11
+0x010     IRQ_ENABLE        RW     0            bits 5:0
+0x014     CFG_LOCK          RW     0            bit 0
+0x020     CFG_MODE          RW     0            bit 0 CODED (else PULSE),
+                                                1 FIRST_PHOTON (else MULTI_EVENT),
+                                                2 DITHER
+0x024     CFG_BINS          RW     2048         256, 512, 1024 or 2048
+0x028     CFG_BINW          RW     1            1, 2, 4 or 8 TDC LSBs
+0x02C     CFG_GATE          RW     0            0 to 65,535 TDC LSBs
+0x030     CFG_SHOTS         RW     400          1 to 4,095
+0x034     CFG_PERIOD        RW     1000         32 to 65,535 cycles
+0x038     CFG_TDC_LAT       RW     16           0 to 255 cycles
+0x03C     CFG_CH_EN         RW     0xFFFF       nonzero channel mask
+0x040     CFG_DITHER_SEED   RW     0xACE1       nonzero
+0x044     CFG_SCALE_FWD     RW     see 10.2     bits 10:0, forward schedule
+0x048     CFG_SCALE_INV     RW     see 10.2     bits 10:0, inverse schedule
+0x04C     CFG_SCALE_XSP     RW     see 10.2     0 to 31, product shift
+0x050     CFG_FIR_SHIFT     RW     8            0 to 31, FIR output shift
+0x054     CFG_PK_K          RW     0x50         U4.4 sigmas
+0x058     CFG_PK_SEP        RW     4            1 to 255 bins
+0x080+4j  FIR_COEF[j]       RW     0            j = 0 to 15, signed 12 bit in
+                                                bits 11:0, read sign-extended;
+                                                any value whose bits 31:12 are a
+                                                sign extension is legal
+0x100     RING_BASE         RW     0            bits 3:0 zero
+0x104     RING_SIZE         RW     4096         2 to 65,535 records
+0x108     RING_HEAD         RO     0            section 8
+0x10C     RING_TAIL         RW     0            below RING_SIZE
+0x110     TPL_DATA          WO     0            signed 16-bit template sample
+0x114     TPL_INDEX         RW     0            0 to 255
+0x180     STAT_DROP         RO     0            TDC events lost
+0x184     STAT_STALL        RO     0            frames held at admission
+0x188     STAT_SAT          RO     0            histogram bins read at 4,095
+0x18C     STAT_FRAMES       RO     0            frame records answered
+0x190     STAT_REC_DROP     RO     0            records dropped
+0x194     STAT_AXI_ERR      RO     0            non-OKAY write responses
+0x198     STAT_SHOT_TMO     RO     0            shot timeouts
+0x200+4c  CH_RATE[c]        RO     0            bits 15:0 accepted, 31:16 dropped
+                                                events of channel c in the last
+                                                completed frame, saturating
+0x240+4c  CH_OOG[c]         RO     0            bits 15:0 out-of-gate events of
+                                                channel c in the last completed
+                                                frame, saturating
+========= ================= ====== ============ ==================================
+
+The statistics STAT_* are 32-bit and saturate at 2^32 - 1. CLR_STAT clears
+them.
+
+A register whose value is illegal for a field width (for example CFG_GATE
+bits 31:16) is illegal when any of the unused bits is set, except for
+FIR_COEF as noted.
+
+10.1 STATUS
+-----------
+
+The following table gives the STATUS bits.
+
+======= ============ ============================================================
+Bits    Name         Meaning
+======= ============ ============================================================
+0       RUNNING      RUN accepted and no STOP since
+1       SWEEP        reset sweep of the histogram banks in progress
+2       TPL_VALID    a template has been loaded since reset
+3       TPL_JOB      a template job is reading the committed template
+4       BUSY         a frame is prepared, acquiring or processing, or a record
+                     is queued or outstanding
+10:8    BUF0         state of buffer 0: 0 FREE, 1 ACQ, 2 DRAIN, 3 READY, 4 PROC
+14:12   BUF1         state of buffer 1, same codes
+======= ============ ============================================================
+
+10.2 Settings and their timing
+------------------------------
+
+Every CFG_* register, FIR_COEF and the scaling schedules take effect at the
+next frame preparation. Bit k of CFG_SCALE_FWD or CFG_SCALE_INV halves, with
+rounding, the output of the transform stage whose feedback delay is 2^k;
+bits of stages unused at the frame's N are ignored. The reset values of the
+schedules and CFG_SCALE_XSP are given in the Transforms datasheet.
+
+RING_BASE and RING_SIZE can only be written while STATUS.RUNNING and
+STATUS.BUSY are both low; otherwise the write gets PSLVERR. An accepted write
+of either sets RING_HEAD and RING_TAIL to 0.
+
+10.3 Template
+------------
+
+The block keeps two 256-sample template buffers, one for staging and one
+committed. A write of TPL_DATA stores a sample at TPL_INDEX of the staging
+buffer and then increments TPL_INDEX (modulo 256). LOAD_TPL swaps the two
+buffers, sets TPL_VALID, marks the stored template spectra stale and sets
+TPL_INDEX to 0. LOAD_TPL while STATUS.TPL_JOB is high gets PSLVERR and
+changes nothing.
+
+11 Interrupts
+=============
+
+``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. A cause sets
+its IRQ_STATUS bit, which stays set until firmware writes one to it.
+
+The following table lists the causes.
+
+===== ============ ==========================================================
+Bit   Name         Raised when
+===== ============ ==========================================================
+0     FRAME_DONE   the frame record's write response returns
+1     TDC_DROP     a TDC event is lost on a full FIFO
+2     SHOT_TMO     a shot is closed by its timeout
+3     NO_TPL       a CODED frame is prepared without a valid template
+4     REC_DROP     a record is dropped
+5     AXI_ERR      a write response is not OKAY
+===== ============ ==========================================================
+
+12 Concurrent Requests
+======================
+
+The following table gives the outcome wherever two requests meet on one
+register or resource in the same cycle.
+
+======================================= =====================================
+Requests                                Outcome
+======================================= =====================================
+W1C write of IRQ_STATUS and a new cause the cause stays set
+of the same bit
+CLR_STAT and a counter increment        the counter reads 0 afterwards (the
+                                        increment is lost)
+RING_TAIL write and a RING_HEAD update  both take effect; the ring-full check
+                                        uses the new tail from the next cycle
+LOAD_TPL and a running template job     PSLVERR, nothing changes; the job
+                                        reads the old committed buffer
+LOAD_TPL before a job starts            the job reads the new committed
+                                        buffer and the spectrum is stale again
+RUN or STOP and a frame preparation     a preparation in the cycle of a STOP
+                                        still happens; the order is otherwise
+                                        free
+Setting write and a preparation in the  the snapshot takes the old value
+same cycle
+CFG_LOCK set and a preparation in the   the snapshot takes the new settings
+same cycle                              (the lock applies from the next cycle)
+Two lanes' records in one cycle         both are queued; their order is free
+======================================= =====================================

@@ -1,0 +1,4 @@
+// ============================================================================
+// verilator_waivers.vlt : lint waivers, each with its reason
+// ============================================================================
+`verilator_config

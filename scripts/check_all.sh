@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# ============================================================================
+# check_all.sh : lint, test, elab and mutants with one tally
+# ============================================================================
+set -u
+build=${BUILD:-build}
+mkdir -p "$build"
+summary="$build/check_summary.txt"
+: > "$summary"
+pass=0
+fail=0
+
+record() {
+  local name=$1 rc=$2
+  if [ "$rc" -eq 0 ]; then
+    echo "PASS  $name" | tee -a "$summary"; pass=$((pass + 1))
+  else
+    echo "FAIL  $name" | tee -a "$summary"; fail=$((fail + 1))
+  fi
+}
+
+# Tools
+for tool in verilator slang yosys python3; do
+  command -v "$tool" > /dev/null 2>&1
+  record "tool $tool" $?
+done
+
+# Lint
+make --no-print-directory BUILD="$build" lint > "$build/lint.out" 2>&1
+rc=$?
+grep -E '^LINT (PASS|FAIL)' "$build/lint.out"
+record "make lint" $rc
+
+# Elaboration
+make --no-print-directory BUILD="$build" elab > "$build/elab.out" 2>&1
+rc=$?
+grep -E '^ELAB (PASS|FAIL)' "$build/elab.out"
+record "make elab" $rc
+
+# Tests, counted one by one
+make --no-print-directory BUILD="$build" test > "$build/test.out" 2>&1
+rc=$?
+grep -E '^(PASS|FAIL|XFAIL|XPASS) ' "$build/test.out"
+tally=$(grep -E '^tests: [0-9]+ passed, [0-9]+ failed' "$build/test.out" | tail -1)
+if [ -z "$tally" ]; then
+  tail -30 "$build/test.out"
+  record "make test (no tally: build or runner failure)" 1
+else
+  tp=$(echo "$tally" | sed -E 's/^tests: ([0-9]+) passed.*/\1/')
+  tf=$(echo "$tally" | sed -E 's/^tests: [0-9]+ passed, ([0-9]+) failed.*/\1/')
+  pass=$((pass + tp))
+  fail=$((fail + tf))
+  if [ "$rc" -ne 0 ] && [ "$tf" -eq 0 ]; then
+    tail -30 "$build/test.out"
+    record "make test (exit status)" 1
+  fi
+fi
+
+# Mutants of the units whose own tests pass
+make --no-print-directory BUILD="$build" mutants > "$build/mutants.out" 2>&1
+rc=$?
+grep -E '^(KILLED|SURVIVED|WAIVED|ERROR) ' "$build/mutants.out"
+mtally=$(grep -E '^mutants: [0-9]+ killed, [0-9]+ survived' "$build/mutants.out" | tail -1)
+if [ -z "$mtally" ]; then
+  tail -30 "$build/mutants.out"
+  record "make mutants (no tally)" 1
+else
+  mk=$(echo "$mtally" | sed -E 's/^mutants: ([0-9]+) killed.*/\1/')
+  ms=$(echo "$mtally" | sed -E 's/^mutants: [0-9]+ killed, ([0-9]+) survived.*/\1/')
+  pass=$((pass + mk))
+  fail=$((fail + ms))
+  [ "$rc" -ne 0 ] && [ "$ms" -eq 0 ] && record "make mutants (exit status)" 1
+fi
+
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]

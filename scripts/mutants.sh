@@ -1,0 +1,142 @@
+#!/usr/bin/env bash
+# ============================================================================
+# mutants.sh : draw and run one-line RTL faults
+# ============================================================================
+# draw UNIT COUNT CLASS : append COUNT rows for UNIT (CLASS control or data)
+# run BUILD             : run every row of an enabled unit against its bench
+set -u
+table=dv/mutants/table.tsv
+enabled=dv/mutants/enabled_units.txt
+
+unit_files() {
+  case $1 in
+    tdc) echo rtl/mdt_tdc.v rtl/mdt_tdc_chan.v ;;
+    seq) echo rtl/mdt_seq.v ;;
+    hst) echo rtl/mdt_hst.v rtl/mdt_hst_eng.v rtl/mdt_hst_rd.v ;;
+    sch) echo rtl/mdt_sch.v rtl/mdt_sch_feed.v ;;
+    pil) echo rtl/mdt_pil.v ;;
+    fir) echo rtl/mdt_fir.v ;;
+    sdf) echo rtl/mdt_ffw.v rtl/mdt_fiv.v rtl/mdt_xsp.v rtl/mdt_sdf_bf.v rtl/mdt_sdf_tw.v ;;
+    pk) echo rtl/mdt_pk.v rtl/mdt_pk_thr.v ;;
+    reg) echo rtl/mdt_reg.v ;;
+    wr) echo rtl/mdt_wr.v ;;
+    *) echo "unknown unit $1" >&2; exit 2 ;;
+  esac
+}
+
+# Fixed operator list: pattern, replacement, class
+operators() {
+  cat << 'OPS'
+ == 	 != 	control
+ != 	 == 	control
+ && 	 || 	control
+ || 	 && 	control
+(!	(	control
+1'b1	1'b0	control
+ + 	 - 	data
+ - 	 + 	data
+ >> 	 << 	data
+ ^ 	 & 	data
+OPS
+}
+
+draw() {
+  local unit=$1 count=$2 class=$3 seed=${4:-mdt}
+  local next
+  next=$(($(grep -c . "$table" 2> /dev/null || echo 1)))
+  for file in $(unit_files "$unit"); do
+    [ -f "$file" ] || { echo "missing $file" >&2; exit 2; }
+  done
+  # Candidate lines: code lines holding an operator of the class
+  local candidates
+  candidates=$(for file in $(unit_files "$unit"); do
+    grep -n '' "$file" | grep -v '^[0-9]*:\s*//' | while IFS= read -r entry; do
+      line_no=${entry%%:*}
+      text=${entry#*:}
+      while IFS=$'\t' read -r pattern replacement op_class; do
+        [ "$op_class" = "$class" ] || continue
+        case $text in
+          *"$pattern"*) printf '%s\t%s\n' "$file" "$line_no"; break ;;
+        esac
+      done < <(operators)
+    done
+  done)
+  echo "$candidates" | grep . | shuf -n "$count" --random-source=<(yes "$seed") |
+    while IFS=$'\t' read -r file line_no; do
+      text=$(sed -n "${line_no}p" "$file")
+      while IFS=$'\t' read -r pattern replacement op_class; do
+        [ "$op_class" = "$class" ] || continue
+        case $text in
+          *"$pattern"*)
+            new_text=${text/"$pattern"/"$replacement"}
+            printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$class" "$file" \
+              "$line_no" "$text" "$new_text" "test-$unit" >> "$table"
+            next=$((next + 1))
+            break ;;
+        esac
+      done < <(operators)
+    done
+}
+
+run_one() {
+  local row=$1 build=$2
+  IFS=$'\t' read -r id unit class file line_no old_text new_text target <<< "$row"
+  local work="$build/mutants/$id"
+  rm -rf "$work"
+  mkdir -p "$work"
+  git ls-files | tar -cf - -T - | tar -xf - -C "$work"
+  if [ "$(sed -n "${line_no}p" "$work/$file")" != "$old_text" ]; then
+    echo "ERROR $id $file:$line_no line changed since the draw"
+    return
+  fi
+  python3 - "$work/$file" "$line_no" "$new_text" << 'PY'
+import sys
+path, line_no, new_text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+lines[line_no - 1] = new_text
+open(path, "w").write("\n".join(lines))
+PY
+  if ! make -C "$work" --no-print-directory BUILD=build "bench-${target#test-}" > "$work/build.out" 2>&1; then
+    echo "ERROR $id $unit $file:$line_no mutant does not build"
+    return
+  fi
+  if make -C "$work" --no-print-directory BUILD=build "$target" > "$work/run.out" 2>&1; then
+    echo "SURVIVED $id $unit $file:$line_no"
+  else
+    killer=$(grep -m1 -E '^FAIL ' "$work/run.out" | awk '{print $2}')
+    echo "KILLED $id $unit $file:$line_no by $killer"
+  fi
+}
+
+run() {
+  local build=$1
+  mkdir -p "$build/mutants"
+  [ -f "$table" ] || { echo "no mutant table"; echo "mutants: 0 killed, 1 survived"; exit 1; }
+  local rows
+  rows=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit rest; do
+    grep -qx "$unit" "$enabled" 2> /dev/null && printf '%s\t%s\n' "$id" "$unit"
+  done)
+  export -f run_one
+  grep -v '^#' "$table" | while IFS= read -r row; do
+    unit=$(echo "$row" | cut -f2)
+    grep -qx "$unit" "$enabled" 2> /dev/null && echo "$row"
+  done > "$build/mutants/selected.tsv"
+  : > "$build/mutants/results.txt"
+  while IFS= read -r row; do
+    printf '%s\0' "$row"
+  done < "$build/mutants/selected.tsv" |
+    xargs -0 -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one "$1" "$2"' _ {} "$build" |
+    tee -a "$build/mutants/results.txt"
+  local killed survived errors
+  killed=$(grep -c '^KILLED' "$build/mutants/results.txt")
+  survived=$(grep -c '^SURVIVED' "$build/mutants/results.txt")
+  errors=$(grep -c '^ERROR' "$build/mutants/results.txt")
+  echo "mutants: $killed killed, $((survived + errors)) survived ($errors could not run)"
+  [ $((survived + errors)) -eq 0 ]
+}
+
+case ${1:-} in
+  draw) shift; draw "$@" ;;
+  run) shift; run "${1:-build}" ;;
+  *) echo "usage: mutants.sh draw UNIT COUNT CLASS | run BUILD" >&2; exit 2 ;;
+esac
