@@ -100,5 +100,20 @@ check:
 mutants:
 	@scripts/mutants.sh run $(BUILD)
 
+# ----------------------------------------------------------------------------
+# Flow (outside CI)
+# ----------------------------------------------------------------------------
+FLOW_DIR ?= $(or $(TMPDIR),/tmp)/mdt_flow
+
+synth: $(TOP_F)
+	mkdir -p $(FLOW_DIR)
+	cd $(FLOW_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk MDT_ROOT=$(CURDIR) synth
+
+pnr: $(TOP_F)
+	mkdir -p $(FLOW_DIR)
+	cd $(FLOW_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk MDT_ROOT=$(CURDIR)
+
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,36 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for mdt_top on IHP SG13G2
+# ============================================================================
+export MDT_ROOT       ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export DESIGN_NAME     = mdt_top
+export DESIGN_NICKNAME = mdt_top
+export PLATFORM        = ihp-sg13g2
+
+export VERILOG_FILES = $(addprefix $(MDT_ROOT)/,$(shell sed -e 's/\#.*//' $(MDT_ROOT)/rtl/mdt_top.f))
+export VERILOG_INCLUDE_DIRS = $(MDT_ROOT)/rtl/include
+export SDC_FILE      = $(MDT_ROOT)/syn/mdt_top.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# SRAM macros selected by the RAM wrappers
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist \
+              RM_IHPSG13_1P_1024x8_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
+              RM_IHPSG13_1P_512x8_c3_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist \
+              RM_IHPSG13_1P_256x8_c3_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist \
+              RM_IHPSG13_1P_256x16_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist \
+              RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist \
+              RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_1024x16_c2_bm_bist
+export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(wildcard $(SRAM_DIR)/lib/$(m)_slow_*.lib))
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(wildcard $(SRAM_DIR)/lib/$(m)_fast_*.lib))
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAM_MACROS),$(wildcard $(SRAM_DIR)/lib/$(m)_typ_*.lib))
+
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export FILL_CELLS        = sg13g2_fill_1 sg13g2_fill_2
+export CORE_UTILIZATION  = 35
+export PLACE_DENSITY     = 0.55
