@@ -267,7 +267,6 @@ module mdt_top (
       .seq_acq         (seq_acq),
       .seq_buf         (seq_buf),
       .seq_last_shot   (seq_last_shot),
-      .seq_frame_start (seq_frame_start),
       .seq_shots_done  (seq_shots_done),
       .seq_shot_timeout(seq_shot_timeout),
       .seq_stall       (seq_stall),

@@ -1,0 +1,284 @@
+======================================
+Acquisition Units: mdt_tdc and mdt_seq
+======================================
+
+1 Design
+========
+
+``mdt_seq`` fires the laser and groups shots into frames. ``mdt_tdc``
+takes the TDC events of every enabled channel while a shot is open, maps
+each timestamp to a histogram bin and queues it as ``{tag, bin}`` in a
+16-entry FIFO per channel, which ``mdt_hst`` empties. Both units run on
+``clk`` with the synchronized active-low reset. Their ports are those of
+the Microarchitecture document, section 4.
+
+``mdt_tdc`` is one shared control block and 16 instances of
+``mdt_tdc_chan``. The shared block holds the shot settings, the gate-end
+countdown, the frame-close logic and the frame drop total. Each channel
+holds its shot state, a three-stage bin pipeline, its frame counters and
+early-shot counts, and its ``mdt_fifo``.
+
+2 mdt_tdc
+=========
+
+2.1 Shot gating
+---------------
+
+A fire (``seq_fire`` with ``seq_acq``) opens a shot on every channel
+enabled in ``sch_acq_snap`` at that cycle and closes whatever remained of
+the previous one. With the fire in cycle F, an event presented in cycle
+F + j belongs to the new shot for j >= 1. Events in cycle F still belong to
+the previous shot.
+
+An event is taken when all of the following hold in its cycle:
+
+* the channel's shot is open (after the fire, not past the gate end, no
+  last-of-shot in an earlier cycle of the shot),
+* ``seq_acq`` is high and ``hst_sweep_busy`` is low,
+* in FIRST_PHOTON mode, no earlier event of the shot was taken.
+
+A last-of-shot closes the channel's shot after its own cycle, so an event
+carried with the last-of-shot is still taken. An event on a disabled
+channel, outside a frame, during the sweep or after its shot closed is
+discarded without a count.
+
+2.2 Gate end
+------------
+
+The shot closes at the gate end, K = CFG_TDC_LAT + ceil((8 dither +
+CFG_GATE + N x CFG_BINW) / 100) cycles after the fire, or at its
+last-of-shot if that is earlier. Cycle F + K is the last cycle in which an
+event is taken. K is not divided out. At the fire, the two partial sums
+CFG_GATE + 8 dither and N x CFG_BINW + 100 CFG_TDC_LAT - 100 are
+registered. In the next cycle their sum loads a 17-bit remainder, which
+falls by 100 every cycle, and the gate stays open while the remainder is
+positive. Cycles F + 1 to F + 3 are always open because N x CFG_BINW is at
+least 256. One countdown serves all channels, since dither and settings are
+common to a shot.
+
+2.3 Bin pipeline
+----------------
+
+The following table gives the channel pipeline. An event presented in
+cycle t is written to the FIFO at the end of cycle t + 3 and is at the FIFO
+head in cycle t + 4.
+
+======= ====================================================================
+Stage   Work
+======= ====================================================================
+s0      take decision from the port, shot state and FIRST_PHOTON flag
+s1      registered timestamp, buffer tag and mode, diff = ts - CFG_GATE
+s2      early = borrow of diff; bin = diff >> CFG_BINW code; out of gate
+        when a bit at or above log2(N) is set
+s3      FIFO write, or drop when the FIFO is full; counters
+======= ====================================================================
+
+Gate, width and size are kept per buffer tag and loaded at every fire of a
+frame. An event still in the pipeline when the next frame fires therefore
+keeps its own frame's settings.
+
+2.4 Outcomes of a taken event
+-----------------------------
+
+The following table gives what happens to a taken event.
+
+============================== ===================================================
+Case                           Result
+============================== ===================================================
+timestamp < CFG_GATE           discarded; in FIRST_PHOTON an early shot of the
+                               channel and buffer (``tdc_early``, 12-bit saturating)
+bin >= N                       discarded, out-of-gate count
+kept, FIFO not full            written as {tag, bin}, accepted count
+kept, FIFO full                lost, ``tdc_drop[c]`` pulse in cycle t + 4,
+                               dropped count
+============================== ===================================================
+
+The FIFO full state is the one at the start of the write cycle. A pop in
+the same cycle does not make room for the write, because ``mdt_fifo``
+refuses a push while full.
+
+2.5 Frame close
+---------------
+
+The fire of the frame's last shot (``seq_last_shot`` high at the fire)
+arms the frame with the enabled channels. The frame closes in the cycle C in
+which the last armed channel closes its last shot, by last-of-shot, gate
+end or a new fire. ``tdc_frame_closed`` pulses in cycle C + 6. By then every
+event of the frame is in its FIFO or counted as dropped. A late foreign
+photon and its last-of-shot at the end of the 16-bit TDC range therefore do
+not delay the close beyond the gate end.
+
+2.6 Counters
+------------
+
+Each channel counts accepted, dropped and out-of-gate events of the current
+frame, 16 bits saturating. The counts, including the events written in cycle
+C + 3, are copied to ``tdc_rate`` at the end of cycle C + 3 (visible from
+C + 4) and cleared in the same edge, so the first events of a following
+frame are never mixed in. ``tdc_rate`` holds its value until the next frame
+closes. ``tdc_frame_drops`` is the 16-bit saturated sum of the latched
+dropped counts and is valid with ``tdc_frame_closed``. This equals the
+saturated frame total, because a single saturated channel already puts the
+sum at the limit.
+
+``tdc_early`` for buffer b is cleared in the cycle of ``seq_frame_start``
+on b, counts during that frame and is stable from C + 4 until the next frame
+on b starts.
+
+3 mdt_seq
+=========
+
+3.1 Fire rules
+--------------
+
+Every output of ``mdt_seq`` is registered. A fire is decided in one cycle
+and seen (``laser_fire``, ``seq_fire``) in the next. A fire of the current
+frame is decided when all of the following hold:
+
+* fewer than CFG_SHOTS shots of the frame have been fired,
+* at least CFG_PERIOD cycles will lie between the previous fire and this one,
+* every enabled channel has given last-of-shot for the previous shot in an
+  earlier cycle, or that shot timed out.
+
+The first shot of a frame needs ``sch_seq_pending`` and ``sch_seq_admit``,
+the previous frame done (``seq_acq`` low), the same last-of-shot rule and
+the period of the new frame's snapshot counted from the previous fire. A
+``reg_run`` in the cycle delays the decision by one cycle so that the first
+fire after RUN uses the new seed. The cycle counter since the last fire
+starts saturated after reset, so the first fire after reset is immediate.
+It is not cleared by RUN, so the period also holds across STOP and RUN.
+
+The frame's CFG_SHOTS, CFG_PERIOD, CFG_CH_EN and DITHER are copied from
+``sch_acq_snap`` at the first fire. ``seq_acq`` and ``seq_buf`` rise with
+that fire, ``seq_last_shot`` is high from the fire of the last shot, and
+``seq_shots_done`` pulses, with ``seq_acq`` and ``seq_last_shot`` falling,
+once the last shot is clear. A last-of-shot in cycle X allows the next fire
+in cycle X + 2.
+
+3.2 Dither and shot ID
+----------------------
+
+The 16-bit Fibonacci LFSR (x^16 + x^14 + x^13 + x^11 + 1) is loaded from
+``reg_seed`` by ``reg_run`` while ``seq_acq`` is low, and holds
+``MDT_RST_SEED`` after reset. Every fire uses dither = lfsr[7:0] when DITHER
+is set, else 0, and advances the LFSR once whether DITHER is set or not.
+The shot ID is 0 for the first fire after reset and rises by one per fire.
+Dither and shot ID are valid with the fire and held until the next one.
+
+3.3 Shot timeout
+----------------
+
+A last-of-shot of an enabled channel counts if it arrives by cycle P + 1023
+for a fire in cycle P. Otherwise ``seq_shot_timeout`` pulses in cycle
+P + 1024 and the shot is clear from that cycle, so the next fire can come in
+cycle P + 1025.
+
+3.4 Admission hold
+------------------
+
+A first shot that is due by every rule except ``sch_seq_admit`` is held.
+Each held cycle adds one to a 16-bit saturating count, and the first held
+cycle of a frame gives one ``seq_stall`` pulse. At the first fire the count
+moves to ``seq_stall_cycles``, which holds it until the next frame starts,
+and restarts from zero. A frame waiting for the period or for last-of-shot
+is not held.
+
+4 Interface with mdt_sch
+========================
+
+``mdt_seq`` reads the pending frame's settings from ``sch_acq_snap`` while
+``seq_acq`` is low, and ``mdt_tdc`` reads the acquiring frame's settings at
+every fire. ``sch_acq_snap`` must therefore show the pending frame's
+snapshot while a frame is pending and no frame is acquiring, and the
+acquiring frame's snapshot in every cycle with ``seq_fire``. ``mdt_tdc``
+needs no snapshot after the last fire of a frame.
+
+5 Measured figures
+==================
+
+The following table gives the figures measured by the unit benches. The
+requirement for the event rate is one event per 4 cycles per channel with
+bursts of 4.
+
+================================================ ============= ========================
+Figure                                           Value         Make target
+================================================ ============= ========================
+event rate into the FIFO, every channel          1 per cycle   ``make test-tdc``
+                                                               (tdc.burst)
+required pattern with a pop every other cycle    no loss       ``make test-tdc``
+                                                               (tdc.burst)
+event port to FIFO head                          4 cycles      ``make test-tdc``
+closing cycle to ``tdc_frame_closed``            6 cycles      ``make test-tdc``
+                                                               (tdc.gate_close)
+last-of-shot to the next fire                    2 cycles      ``make test-seq``
+                                                               (seq.wait_last)
+fire to ``seq_shot_timeout``                     1,024 cycles  ``make test-seq``
+                                                               (seq.timeout)
+================================================ ============= ========================
+
+The clock target of 80 MHz in IHP SG13G2 has not been checked by synthesis
+of these units. The deepest paths by construction are the 17-bit remainder
+add and the per-channel 16-bit counters.
+
+6 Verification
+==============
+
+Each bench has a cycle model written from the rules above. Every cycle the
+``mdt_tdc`` model compares FIFO valid and head, drop pulses, ``tdc_rate``,
+and at each close ``tdc_frame_closed``, ``tdc_frame_drops`` and
+``tdc_early``. The ``mdt_seq`` model compares every output every cycle. The
+bound checkers ``mdt_tdc_chk`` and ``mdt_seq_chk`` run in every case.
+
+The following table lists the cases.
+
+==================== ==========================================================
+Case                 Stimulus
+==================== ==========================================================
+tdc.gating           disabled channels, events outside frames, during the
+                     sweep and after last-of-shot
+tdc.first_photon     FIRST_PHOTON with pre-gate first events on both buffers
+tdc.multi_event      every CFG_BINS and CFG_BINW, bins 0 and N-1, one LSB
+                     outside the gate on both sides, the end of the TDC range
+tdc.fifo_full        dense events against a pop side that stalls
+tdc.burst            one event per cycle on every channel, and bursts of 4 at
+                     one per 4 cycles with a pop every other cycle
+tdc.gate_close       foreign photon at 65,535 with last-of-shot on the last
+                     shot at 512 and 2,048 bins, spans around a multiple of
+                     100 LSBs, last-of-shot before the gate end
+tdc.rate_latch       six frames with drops and out-of-gate events
+tdc.reset            reset in mid-frame, fire and events in the first cycle
+                     after reset
+tdc.random           random settings, gaps, pop stalls and forced closes
+seq.period           spacing at CFG_PERIOD 37 and 1,000
+seq.shots            CFG_SHOTS 1, 2, 7 and 3 on alternating buffers
+seq.lfsr             300 dithered fires against a reference LFSR, its period
+                     of 65,535, reseed by RUN
+seq.nodither         zero dither without DITHER, LFSR still advancing
+seq.wait_last        last-of-shot after the period, random last-of-shot
+seq.timeout          missing last-of-shot, disabled channel, last-of-shot at
+                     1,023 and 1,024 cycles
+seq.admit            admission hold, stall pulse and held cycles, hold inside
+                     the period, saturation of the held-cycle count
+seq.reset            reset in mid-frame, RUN and fire in the first cycle after
+                     reset
+seq.random           random settings, admission and missing last-of-shot
+==================== ==========================================================
+
+The checkers assert that no kept event is lost at a full FIFO without a drop
+pulse, that no write happens while full, that every written event carries
+the tag of a frame that has started and not yet closed, that fires keep
+CFG_PERIOD and never come while a last-of-shot is outstanding, and that a
+timeout comes exactly 1,024 cycles after its fire.
+
+7 Limitations
+=============
+
+* A last-of-shot that arrives after its shot timed out is taken as the
+  last-of-shot of the following shot, because the TDC port carries no shot
+  ID. The following shot then closes early in ``mdt_tdc``.
+* With CFG_TDC_LAT above 184 the gate end can lie past the shot
+  timeout. Events after ``seq_acq`` falls are then discarded, and a new fire
+  closes any shot still open.
+* ``reg_run`` reseeds the LFSR whenever no frame is acquiring, also between
+  frames of a running acquisition. ``mdt_seq`` cannot tell a RUN that takes
+  effect from one that is ignored.

@@ -1,0 +1,657 @@
+// ============================================================================
+// tb_mdt_seq.sv : mdt_seq unit testbench and shot model
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_mdt_seq;
+
+  import mdt_dv_pkg::*;
+
+  localparam int NC = 16;
+  localparam int WATCHDOG = 400000;
+  localparam int NEVER = -1;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #6.25 clk = ~clk;
+
+  logic [NC-1:0] tdc_last;
+  logic reg_run;
+  logic [15:0] reg_seed;
+  logic [MDT_SNAP_W-1:0] sch_acq_snap;
+  logic sch_seq_pending;
+  logic sch_seq_admit;
+  logic sch_seq_buf;
+  wire laser_fire, seq_fire;
+  wire [7:0] laser_dither, seq_dither;
+  wire [15:0] laser_shot_id;
+  wire seq_acq, seq_buf, seq_last_shot, seq_frame_start, seq_shots_done;
+  wire seq_shot_timeout, seq_stall;
+  wire [15:0] seq_stall_cycles;
+
+  mdt_seq #(
+      .NUM_CHANNELS(NC)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tdc_last        (tdc_last),
+      .reg_run         (reg_run),
+      .reg_seed        (reg_seed),
+      .sch_acq_snap    (sch_acq_snap),
+      .sch_seq_pending (sch_seq_pending),
+      .sch_seq_admit   (sch_seq_admit),
+      .sch_seq_buf     (sch_seq_buf),
+      .laser_fire      (laser_fire),
+      .laser_dither    (laser_dither),
+      .laser_shot_id   (laser_shot_id),
+      .seq_fire        (seq_fire),
+      .seq_dither      (seq_dither),
+      .seq_acq         (seq_acq),
+      .seq_buf         (seq_buf),
+      .seq_last_shot   (seq_last_shot),
+      .seq_frame_start (seq_frame_start),
+      .seq_shots_done  (seq_shots_done),
+      .seq_shot_timeout(seq_shot_timeout),
+      .seq_stall       (seq_stall),
+      .seq_stall_cycles(seq_stall_cycles)
+  );
+
+  // --------------------------------------------------------------------------
+  // Scheduler stand-in: two snapshot slots, acquiring slot while acquiring,
+  // otherwise the pending one
+  // --------------------------------------------------------------------------
+  mdt_cfg_t slot_cfg[2];
+  logic [MDT_SNAP_W-1:0] slot_snap[2];
+
+  function automatic logic [MDT_SNAP_W-1:0] snap_of(mdt_cfg_t cfg);
+    logic [MDT_SNAP_W-1:0] s = '0;
+    s[MDT_CFG_SIZE_LSB+:2]    = cfg.size;
+    s[MDT_CFG_BINW_LSB+:2]    = cfg.binw;
+    s[MDT_CFG_GATE_LSB+:16]   = cfg.gate;
+    s[MDT_CFG_MODE_LSB+:3]    = cfg.mode;
+    s[MDT_CFG_SHOTS_LSB+:12]  = cfg.shots;
+    s[MDT_CFG_PERIOD_LSB+:16] = cfg.period;
+    s[MDT_CFG_LAT_LSB+:8]     = cfg.lat;
+    s[MDT_CFG_CHEN_LSB+:16]   = cfg.chen;
+    return s;
+  endfunction
+
+  assign sch_acq_snap = seq_acq ? slot_snap[seq_buf] : slot_snap[sch_seq_buf];
+
+  // --------------------------------------------------------------------------
+  // Cycle count and TDC last-of-shot responder
+  // --------------------------------------------------------------------------
+  int cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // Delay of each channel's last-of-shot after the fire; NEVER leaves it out
+  int last_delay[NC];
+  int last_at[NC];
+  int fires_seen;
+  longint unsigned rs;
+  longint unsigned rs_tdc;
+  bit random_delays;
+  int delay_lo, delay_hi;
+  int miss_permille;
+
+  always @(posedge clk) begin
+    #1;
+    for (int c = 0; c < NC; c++) tdc_last[c] = (last_at[c] == cyc);
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && laser_fire) begin
+      fires_seen++;
+      for (int c = 0; c < NC; c++) begin
+        int d;
+        d = last_delay[c];
+        if (random_delays) begin
+          d = delay_lo + rng_below(rs_tdc, delay_hi - delay_lo + 1);
+          if (rng_below(rs_tdc, 1000) < miss_permille) d = NEVER;
+        end
+        last_at[c] = (d == NEVER) ? NEVER : cyc + d;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference model, evaluated in the middle of each cycle
+  // --------------------------------------------------------------------------
+  // The model predicts every output of the next cycle from the inputs of
+  // this one, following the sequencer rules and the latencies of the unit
+  // datasheet: a fire is decided one cycle before it is seen, and a
+  // last-of-shot counts for decisions from the cycle after it arrives.
+  bit m_acq, m_buf, m_last_shot;
+  int m_shots, m_period, m_count;
+  bit [NC-1:0] m_chen, m_out;
+  bit m_dith;
+  int m_last_fire;
+  bit m_any_fire;
+  logic [15:0] m_lfsr, m_id, m_shot_id;
+  logic [7:0] m_dither;
+  bit         m_held;
+  int m_stall_cnt, m_stall_out;
+  bit e_fire, e_start, e_done, e_tmo, e_stall;
+
+  int n_fires, n_frames, n_done, n_tmo, n_stall, n_errors;
+  int fire_log[$];
+  logic [7:0] dither_log[$];
+
+  task automatic model_reset();
+    m_acq = 0;
+    m_buf = 0;
+    m_last_shot = 0;
+    m_shots = 0;
+    m_period = 0;
+    m_count = 0;
+    m_chen = '0;
+    m_out = '0;
+    m_dith = 0;
+    m_last_fire = 0;
+    m_any_fire = 0;
+    m_lfsr = MDT_RST_SEED;
+    m_id = 0;
+    m_shot_id = 0;
+    m_dither = 0;
+    m_held = 0;
+    m_stall_cnt = 0;
+    m_stall_out = 0;
+    e_fire = 0;
+    e_start = 0;
+    e_done = 0;
+    e_tmo = 0;
+    e_stall = 0;
+  endtask
+
+  function automatic bit gap_ok(int period);
+    return !m_any_fire || (cyc + 1 - m_last_fire >= period);
+  endfunction
+
+  task automatic expect_eq(string what, longint got, longint want);
+    if (got != want) dv_fail($sformatf("cycle %0d: %s is %0d, model %0d", cyc, what, got, want));
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      bit first_due, first_go, next_go, go, done, expire, clear;
+      mdt_cfg_t pcfg;
+
+      // outputs of this cycle
+      expect_eq("laser_fire", laser_fire, e_fire);
+      expect_eq("seq_frame_start", seq_frame_start, e_start);
+      expect_eq("seq_shots_done", seq_shots_done, e_done);
+      expect_eq("seq_shot_timeout", seq_shot_timeout, e_tmo);
+      expect_eq("seq_stall", seq_stall, e_stall);
+      expect_eq("seq_acq", seq_acq, m_acq);
+      expect_eq("seq_buf", seq_buf, m_buf);
+      expect_eq("seq_last_shot", seq_last_shot, m_last_shot);
+      expect_eq("laser_shot_id", laser_shot_id, m_shot_id);
+      expect_eq("laser_dither", laser_dither, m_dither);
+      expect_eq("seq_dither", seq_dither, m_dither);
+      expect_eq("seq_stall_cycles", seq_stall_cycles, m_stall_out);
+      if (laser_fire) begin
+        n_fires++;
+        fire_log.push_back(cyc);
+        dither_log.push_back(laser_dither);
+      end
+      if (seq_frame_start) n_frames++;
+      if (seq_shots_done) n_done++;
+      if (seq_shot_timeout) n_tmo++;
+      if (seq_stall) n_stall++;
+
+      // decisions of this cycle
+      pcfg = slot_cfg[sch_seq_buf];
+      clear = (m_out == '0);
+      expire    = m_any_fire && (cyc == m_last_fire + MDT_SHOT_TIMEOUT - 1) &&
+                  ((m_out & ~tdc_last) != '0);
+      first_due = !m_acq && sch_seq_pending && clear && !reg_run && gap_ok(pcfg.period);
+      first_go = first_due && sch_seq_admit;
+      next_go = m_acq && (m_count < m_shots) && clear && gap_ok(m_period);
+      go = first_go || next_go;
+      done = m_acq && (m_count == m_shots) && clear;
+
+      e_fire = go;
+      e_start = first_go;
+      e_done = done;
+      e_tmo = expire;
+      e_stall = first_due && !sch_seq_admit && !m_held;
+
+      if (reg_run && !m_acq) m_lfsr = reg_seed;
+      if (go) begin
+        if (first_go) begin
+          m_shots = pcfg.shots;
+          m_period = pcfg.period;
+          m_chen = pcfg.chen;
+          m_dith = pcfg.mode[MDT_MODE_DITHER];
+          m_count = 0;
+          m_acq = 1;
+          m_buf = sch_seq_buf;
+          m_stall_out = m_stall_cnt;
+          m_stall_cnt = 0;
+          m_held = 0;
+        end
+        m_count++;
+        m_last_shot = (m_count == m_shots);
+        m_dither = m_dith ? m_lfsr[7:0] : 8'd0;
+        m_lfsr = lfsr_next(m_lfsr);
+        m_shot_id = m_id;
+        m_id++;
+        m_last_fire = cyc + 1;
+        m_any_fire = 1;
+        m_out = m_chen;
+      end else begin
+        if (done) begin
+          m_acq = 0;
+          m_last_shot = 0;
+        end
+        if (first_due && !sch_seq_admit) begin
+          m_held = 1;
+          if (m_stall_cnt < 65535) m_stall_cnt++;
+        end
+        m_out = expire ? '0 : (m_out & ~tdc_last);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stimulus helpers
+  // --------------------------------------------------------------------------
+  task automatic step(int n = 1);
+    repeat (n) begin
+      @(posedge clk);
+      #2;
+    end
+  endtask
+
+  task automatic wait_fire();
+    int limit = cyc + 200000;
+    do step(); while (!laser_fire && cyc < limit);
+    if (!laser_fire) dv_fail("no fire");
+  endtask
+
+  function automatic mdt_cfg_t make_cfg(int shots, int period, bit dither, logic [15:0] chen);
+    mdt_cfg_t cfg = cfg_default();
+    cfg.shots  = shots;
+    cfg.period = period;
+    cfg.mode   = dither ? (3'b1 << MDT_MODE_DITHER) : 3'b000;
+    cfg.chen   = chen;
+    return cfg;
+  endfunction
+
+  task automatic prepare(bit buffer_index, mdt_cfg_t cfg);
+    slot_cfg[buffer_index] = cfg;
+    slot_snap[buffer_index] = snap_of(cfg);
+    sch_seq_buf = buffer_index;
+    sch_seq_pending = 1'b1;
+  endtask
+
+  // Queue a frame and hold its pending flag until it starts
+  task automatic run_frame(bit buffer_index, mdt_cfg_t cfg, bit admit = 1);
+    prepare(buffer_index, cfg);
+    sch_seq_admit = admit;
+    do step(); while (!seq_frame_start);
+    sch_seq_pending = 1'b0;
+    sch_seq_admit   = 1'b0;
+  endtask
+
+  int done_cycle;
+
+  task automatic wait_done();
+    int limit = cyc + 300000;
+    while (!seq_shots_done && cyc < limit) step();
+    if (!seq_shots_done) dv_fail("frame did not finish");
+    done_cycle = cyc;
+    step();
+  endtask
+
+  task automatic do_run(logic [15:0] seed);
+    reg_seed = seed;
+    reg_run  = 1'b1;
+    step();
+    reg_run = 1'b0;
+  endtask
+
+  task automatic set_delays(int d);
+    for (int c = 0; c < NC; c++) last_delay[c] = d;
+  endtask
+
+  task automatic reset_dut(int cycles);
+    rst_n = 1'b0;
+    step(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic check_spacing(int from, int period, string what);
+    for (int i = from + 1; i < fire_log.size(); i++) begin
+      if (fire_log[i] - fire_log[i-1] != period)
+        dv_fail($sformatf(
+                "%s: fire %0d came %0d cycles after the previous, expected %0d",
+                what,
+                i,
+                fire_log[i] - fire_log[i-1],
+                period
+                ));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Test cases
+  // --------------------------------------------------------------------------
+  task automatic t_period();
+    mdt_cfg_t cfg = make_cfg(20, 37, 0, 16'hFFFF);
+    set_delays(5);
+    do_run(16'h1234);
+    run_frame(0, cfg);
+    wait_done();
+    if (fire_log.size() != 20) dv_fail($sformatf("%0d fires, expected 20", fire_log.size()));
+    check_spacing(0, 37, "period 37");
+    fire_log.delete();
+    cfg = make_cfg(6, 1000, 0, 16'h0001);
+    run_frame(1, cfg);
+    wait_done();
+    check_spacing(0, 1000, "period 1000");
+  endtask
+
+  task automatic t_shots();
+    int shots[4] = '{1, 2, 7, 3};
+    int last_count;
+    set_delays(4);
+    do_run(16'hBEEF);
+    for (int f = 0; f < 4; f++) begin
+      mdt_cfg_t cfg = make_cfg(shots[f], 40 + 8 * f, 0, 16'h8421 << f);
+      fire_log.delete();
+      last_count = n_done;
+      run_frame(f[0], cfg);
+      if (seq_buf != f[0]) dv_fail("seq_buf is not the prepared buffer");
+      wait_done();
+      if (fire_log.size() != shots[f])
+        dv_fail($sformatf("frame %0d: %0d fires, CFG_SHOTS %0d", f, fire_log.size(), shots[f]));
+      if (n_done != last_count + 1) dv_fail("seq_shots_done did not pulse once");
+    end
+    if (n_frames != 4) dv_fail($sformatf("%0d frame starts, expected 4", n_frames));
+  endtask
+
+  task automatic t_lfsr();
+    logic [15:0] ref_state;
+    int period_len;
+    mdt_cfg_t cfg = make_cfg(300, 32, 1, 16'h00FF);
+    // The polynomial is maximal: the reference returns to its seed after 65,535 steps
+    ref_state  = 16'h0001;
+    period_len = 0;
+    do begin
+      ref_state = {ref_state[14:0], ref_state[15] ^ ref_state[13] ^ ref_state[12] ^ ref_state[10]};
+      period_len++;
+    end while (ref_state != 16'h0001 && period_len < 70000);
+    if (period_len != 65535) dv_fail($sformatf("reference LFSR period %0d", period_len));
+    set_delays(2);
+    do_run(16'hACE1);
+    run_frame(0, cfg);
+    wait_done();
+    ref_state = 16'hACE1;
+    for (int i = 0; i < dither_log.size(); i++) begin
+      if (dither_log[i] != ref_state[7:0])
+        dv_fail($sformatf("fire %0d: dither %02h, reference %02h", i, dither_log[i], ref_state[7:0]
+                ));
+      ref_state = {ref_state[14:0], ref_state[15] ^ ref_state[13] ^ ref_state[12] ^ ref_state[10]};
+    end
+    // RUN while idle reseeds
+    dither_log.delete();
+    do_run(16'h0BAD);
+    cfg.shots = 5;
+    run_frame(1, cfg);
+    wait_done();
+    if (dither_log[0] != 8'hAD) dv_fail("RUN did not reseed the LFSR");
+  endtask
+
+  task automatic t_nodither();
+    logic [15:0] ref_state = 16'h7001;
+    mdt_cfg_t cfg = make_cfg(10, 32, 0, 16'hFFFF);
+    set_delays(3);
+    do_run(16'h7001);
+    run_frame(0, cfg);
+    wait_done();
+    foreach (dither_log[i]) if (dither_log[i] != 0) dv_fail("dither nonzero without DITHER");
+    // the LFSR still advanced once per fire
+    repeat (10) ref_state = lfsr_next(ref_state);
+    dither_log.delete();
+    cfg = make_cfg(3, 32, 1, 16'hFFFF);
+    run_frame(1, cfg);
+    wait_done();
+    if (dither_log[0] != ref_state[7:0])
+      dv_fail($sformatf(
+              "dither %02h after undithered frame, reference %02h", dither_log[0], ref_state[7:0]));
+  endtask
+
+  task automatic t_wait_last();
+    mdt_cfg_t cfg = make_cfg(8, 40, 0, 16'hFFFF);
+    set_delays(3);
+    last_delay[9] = 100;
+    do_run(16'h1111);
+    run_frame(0, cfg);
+    wait_done();
+    // a last-of-shot 100 cycles after the fire lets the next fire out two cycles later
+    for (int i = 1; i < fire_log.size(); i++)
+      if (fire_log[i] - fire_log[i-1] != 102)
+        dv_fail($sformatf("fire spacing %0d, expected 102", fire_log[i] - fire_log[i-1]));
+    if (n_tmo != 0) dv_fail("unexpected timeout");
+    random_delays = 1;
+    delay_lo = 1;
+    delay_hi = 120;
+    fire_log.delete();
+    run_frame(1, make_cfg(40, 50, 0, 16'hA5A5));
+    wait_done();
+    if (fire_log.size() != 40) dv_fail("random last-of-shot frame lost fires");
+  endtask
+
+  task automatic t_timeout();
+    mdt_cfg_t cfg = make_cfg(3, 100, 0, 16'h0F0F);
+    set_delays(10);
+    last_delay[2] = NEVER;
+    do_run(16'h2222);
+    run_frame(0, cfg);
+    wait_done();
+    if (n_tmo != 3) dv_fail($sformatf("%0d timeouts, expected 3", n_tmo));
+    for (int i = 1; i < fire_log.size(); i++)
+      if (fire_log[i] - fire_log[i-1] != MDT_SHOT_TIMEOUT + 1)
+        dv_fail($sformatf("fire after timeout at %0d cycles", fire_log[i] - fire_log[i-1]));
+    // a missing last-of-shot on a disabled channel is no timeout
+    n_tmo = 0;
+    set_delays(10);
+    last_delay[4] = NEVER;
+    run_frame(1, cfg);
+    wait_done();
+    if (n_tmo != 0) dv_fail("timeout on a disabled channel");
+    // last-of-shot in the final cycle before the timeout
+    set_delays(MDT_SHOT_TIMEOUT - 1);
+    run_frame(0, cfg);
+    wait_done();
+    if (n_tmo != 0) dv_fail("timeout despite last-of-shot 1,023 cycles after the fire");
+    set_delays(MDT_SHOT_TIMEOUT);
+    run_frame(1, cfg);
+    wait_done();
+    if (n_tmo != 3) dv_fail("no timeout with last-of-shot 1,024 cycles after the fire");
+  endtask
+
+  task automatic t_admit();
+    mdt_cfg_t cfg = make_cfg(4, 50, 0, 16'hFFFF);
+    int start_cycle, due_cycle;
+    set_delays(3);
+    do_run(16'h3333);
+    run_frame(0, cfg);
+    // next frame pending, not admitted: held after the last shot is clear
+    prepare(1, cfg);
+    sch_seq_admit = 1'b0;
+    fire_log.delete();
+    wait_done();
+    due_cycle = fire_log[fire_log.size()-1] + 50 - 1;
+    if (done_cycle > due_cycle) due_cycle = done_cycle;
+    step(137);
+    if (laser_fire || seq_acq) dv_fail("fired without admission");
+    sch_seq_admit = 1'b1;
+    do step(); while (!seq_frame_start);
+    start_cycle = cyc;
+    sch_seq_pending = 1'b0;
+    sch_seq_admit = 1'b0;
+    if (n_stall != 1) dv_fail($sformatf("%0d stall pulses, expected 1", n_stall));
+    if (seq_stall_cycles != start_cycle - 1 - due_cycle)
+      dv_fail($sformatf(
+              "stall cycles %0d for a hold of %0d", seq_stall_cycles, start_cycle - 1 - due_cycle));
+    wait_done();
+    // admitted at once: no stall, zero held cycles
+    run_frame(0, cfg);
+    if (seq_stall_cycles != 0) dv_fail("held cycles on an admitted frame");
+    wait_done();
+    // admission that arrives before the period ends is no stall
+    prepare(1, make_cfg(2, 3000, 0, 16'hFFFF));
+    sch_seq_admit = 1'b0;
+    step(100);
+    sch_seq_admit = 1'b1;
+    do step(); while (!seq_frame_start);
+    sch_seq_pending = 1'b0;
+    sch_seq_admit   = 1'b0;
+    if (n_stall != 1 || seq_stall_cycles != 0) dv_fail("hold inside the period counted as stall");
+    wait_done();
+    // saturation of the held-cycle count is long; a hold of 70,000 cycles
+    prepare(0, cfg);
+    sch_seq_admit = 1'b0;
+    step(70000);
+    sch_seq_admit = 1'b1;
+    do step(); while (!seq_frame_start);
+    sch_seq_pending = 1'b0;
+    sch_seq_admit   = 1'b0;
+    if (seq_stall_cycles != 16'hFFFF) dv_fail("held-cycle count did not saturate");
+    wait_done();
+  endtask
+
+  task automatic t_reset();
+    mdt_cfg_t cfg = make_cfg(50, 40, 1, 16'hFFFF);
+    set_delays(3);
+    do_run(16'h4444);
+    prepare(0, cfg);
+    sch_seq_admit = 1'b1;
+    step(300);
+    if (!seq_acq) dv_fail("frame not acquiring before reset");
+    // asynchronous reset in mid-frame, away from a clock edge
+    #3;
+    rst_n = 1'b0;
+    #1;
+    if (laser_fire || seq_acq || seq_last_shot) dv_fail("outputs not cleared by reset");
+    sch_seq_pending = 1'b0;
+    sch_seq_admit   = 1'b0;
+    step(5);
+    rst_n = 1'b1;
+    // RUN in the first cycle after reset, fire at once
+    fire_log.delete();
+    dither_log.delete();
+    do_run(16'h5555);
+    run_frame(1, make_cfg(3, 32, 1, 16'hFFFF));
+    if (laser_shot_id != 0) dv_fail("shot ID did not restart at 0");
+    wait_done();
+    if (dither_log[0] != 8'h55) dv_fail("first dither after reset and RUN");
+  endtask
+
+  task automatic t_random();
+    int frames = 0;
+    random_delays = 1;
+    delay_lo = 1;
+    delay_hi = 90;
+    miss_permille = 4;
+    do_run(16'h6A6A);
+    for (int f = 0; f < 12; f++) begin
+      mdt_cfg_t cfg;
+      cfg = make_cfg(
+          1 + rng_below(
+              rs, 30
+          ),
+          32 + rng_below(
+              rs, 120
+          ),
+          rng_below(
+              rs, 2
+          ),
+          16'(1 + rng_below(
+              rs, 65535))
+      );
+      prepare(f[0], cfg);
+      sch_seq_admit = 1'b0;
+      while (!seq_frame_start) begin
+        sch_seq_admit = (rng_below(rs, 4) == 0);
+        step();
+      end
+      sch_seq_pending = 1'b0;
+      sch_seq_admit   = 1'b0;
+      if (rng_below(rs, 3) == 0) do_run(16'h1357);  // RUN while acquiring does nothing
+      frames++;
+      wait_done();
+    end
+    if (n_frames != frames) dv_fail("frame count");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  string test_name;
+
+  initial begin
+    rs = 64'h5EC0_0001;
+    rs_tdc = 64'h7DC0_0002;
+    fires_seen = 0;
+    random_delays = 0;
+    delay_lo = 3;
+    delay_hi = 40;
+    miss_permille = 0;
+    n_fires = 0;
+    n_frames = 0;
+    n_done = 0;
+    n_tmo = 0;
+    n_stall = 0;
+    tdc_last = '0;
+    reg_run = 1'b0;
+    reg_seed = 16'h0001;
+    sch_seq_pending = 1'b0;
+    sch_seq_admit = 1'b0;
+    sch_seq_buf = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      slot_cfg[b]  = cfg_default();
+      slot_snap[b] = snap_of(slot_cfg[b]);
+    end
+    for (int c = 0; c < NC; c++) begin
+      last_delay[c] = 3;
+      last_at[c] = NEVER;
+    end
+    model_reset();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "period";
+    step(3);
+    rst_n = 1'b1;
+    step(2);
+    case (test_name)
+      "period":    t_period();
+      "shots":     t_shots();
+      "lfsr":      t_lfsr();
+      "nodither":  t_nodither();
+      "wait_last": t_wait_last();
+      "timeout":   t_timeout();
+      "admit":     t_admit();
+      "reset":     t_reset();
+      "random":    t_random();
+      default:     dv_fail($sformatf("unknown test %s", test_name));
+    endcase
+    step(10);
+    if (n_fires == 0) dv_fail("no fire in the test");
+    $display("seq %s: %0d fires, %0d frames, %0d timeouts, %0d stalls", test_name, n_fires,
+             n_frames, n_tmo, n_stall);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (cyc > WATCHDOG) dv_fail($sformatf("cycle watchdog at %0d cycles", WATCHDOG));
+  end
+
+endmodule
