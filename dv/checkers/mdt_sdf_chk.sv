@@ -1,0 +1,50 @@
+// ============================================================================
+// mdt_sdf_chk.sv : RAM access and output invariants of the transforms
+// ============================================================================
+
+module mdt_sdf_bf_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic rd_req,
+    input logic wr_now,
+    input logic wr_pend_q,
+    input logic wr_ready
+);
+
+  // one access a cycle on the single-port feedback RAM
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_req && wr_now));
+
+  // a held write never meets a second one
+  a_no_double_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_pend_q && wr_ready));
+
+endmodule
+
+module mdt_xsp_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic tpl_wr,
+    input logic tpl_rd
+);
+
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tpl_wr && tpl_rd));
+
+endmodule
+
+bind mdt_sdf_bf mdt_sdf_bf_chk u_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rd_req   (fb_rd_req),
+    .wr_now   (fb_wr_now),
+    .wr_pend_q(fb_wr_held),
+    .wr_ready (fb_wr_ready)
+);
+
+bind mdt_xsp mdt_xsp_chk u_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tpl_wr(tpl_wr),
+    .tpl_rd(tpl_rd)
+);

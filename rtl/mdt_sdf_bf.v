@@ -1,0 +1,364 @@
+// ============================================================================
+// mdt_sdf_bf.v : SDF butterfly stage with feedback memory
+// ============================================================================
+
+module mdt_sdf_bf (
+    clk,
+    rst_n,
+    sch_snap,
+    bf_in_valid,
+    bf_in_re,
+    bf_in_im,
+    bf_in_sb,
+    bf_out_valid,
+    bf_out_re,
+    bf_out_im,
+    bf_out_sb,
+    bf_out_cfg
+);
+
+  `include "mdt_defs.vh"
+
+  parameter STAGE = 0;
+  parameter INVERSE = 0;
+
+  localparam DELAY = 1 << STAGE;
+  localparam USE_RAM = (DELAY >= 128) ? 1 : 0;
+  localparam DW = MDT_DATA_W;
+  localparam SW = MDT_SB_W;
+  localparam KW = 2 * DW + SW;
+  localparam POS_W = MDT_STAGES;
+  localparam CNT_W = STAGE + 2;
+  localparam WORDS = (DELAY >= 2) ? DELAY / 2 : 1;
+  localparam WORD_AW = (WORDS > 1) ? $clog2(WORDS) : 1;
+  localparam ADDR_W = (STAGE >= 1) ? STAGE : 1;
+  localparam SCALE_LSB = INVERSE ? MDT_CFG_SINV_LSB : MDT_CFG_SFWD_LSB;
+  localparam CFG_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2*MDT_SNAP_W-1:0] sch_snap;
+  input wire bf_in_valid;
+  input wire signed [DW-1:0] bf_in_re;
+  input wire signed [DW-1:0] bf_in_im;
+  input wire [SW-1:0] bf_in_sb;
+  output wire bf_out_valid;
+  output wire signed [DW-1:0] bf_out_re;
+  output wire signed [DW-1:0] bf_out_im;
+  output wire [SW-1:0] bf_out_sb;
+  output wire [CFG_W-1:0] bf_out_cfg;
+
+  // --------------------------------------------------------------------------
+  // Settings, loaded by a sample with first set
+  // --------------------------------------------------------------------------
+  wire in_first = bf_in_sb[MDT_SB_FIRST];
+  wire in_slot = bf_in_sb[MDT_SB_SNAP];
+  wire [MDT_SNAP_W-1:0] snap_sel = in_slot ? sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] :
+                                             sch_snap[MDT_SNAP_W-1:0];
+  wire [MDT_SIZE_W-1:0] snap_size = snap_sel[MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
+  wire snap_coded = snap_sel[MDT_CFG_MODE_LSB+MDT_MODE_CODED];
+  wire snap_scale = snap_sel[SCALE_LSB+STAGE];
+
+  reg [MDT_SIZE_W-1:0] cfg_size;
+  reg cfg_coded;
+  reg cfg_scale;
+  reg cfg_active;
+
+  wire load = bf_in_valid & in_first;
+  wire [MDT_SIZE_W-1:0] cur_size = load ? snap_size : cfg_size;
+  wire cur_coded = load ? snap_coded : cfg_coded;
+  wire cur_scale = load ? snap_scale : cfg_scale;
+  wire [3:0] cur_log = 4'd8 + {2'b00, cur_size};
+  wire cur_active = (STAGE < cur_log);
+  wire parity_same = (STAGE % 2) == cur_size[0];
+  wire cur_type2 = INVERSE ? (~parity_same & (STAGE >= 1)) : parity_same;
+  wire activate = load & cur_active & ~cfg_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_size   <= MDT_SIZE_2048;
+      cfg_coded  <= 1'b0;
+      cfg_scale  <= 1'b0;
+      cfg_active <= 1'b0;
+    end else if (load) begin
+      cfg_size   <= snap_size;
+      cfg_coded  <= snap_coded;
+      cfg_scale  <= snap_scale;
+      cfg_active <= cur_active;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Position, address and priming counters
+  // --------------------------------------------------------------------------
+  reg [POS_W-1:0] pos_q;
+  reg [ADDR_W-1:0] addr_q;
+  reg [CNT_W-1:0] fill_q;
+
+  wire [POS_W-1:0] pos_cur = in_first ? {POS_W{1'b0}} : pos_q + 1'b1;
+  wire [ADDR_W-1:0] addr_cur = activate ? {ADDR_W{1'b0}} : addr_q;
+  wire [CNT_W-1:0] fill_cur = activate ? {CNT_W{1'b0}} : fill_q;
+  wire primed = (fill_cur == DELAY);
+  wire step = bf_in_valid & cur_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_q  <= {POS_W{1'b1}};
+      addr_q <= {ADDR_W{1'b0}};
+      fill_q <= {CNT_W{1'b0}};
+    end else if (bf_in_valid) begin
+      pos_q <= pos_cur;
+      if (cur_active) begin
+        addr_q <= (addr_cur == DELAY - 1) ? {ADDR_W{1'b0}} : addr_cur + 1'b1;
+        if (!primed) fill_q <= fill_cur + 1'b1;
+      end
+    end
+  end
+
+  // PULSE holds the stage in its fill phase
+  wire ctl_compute = cur_coded & pos_cur[STAGE];
+  wire ctl_rotate;
+  generate
+    if (INVERSE) begin : g_rot_inv
+      if (STAGE >= 1) begin : g_rot
+        assign ctl_rotate = cur_type2 & pos_cur[STAGE-1];
+      end else begin : g_norot
+        assign ctl_rotate = 1'b0;
+      end
+    end else begin : g_rot_fwd
+      if (STAGE + 1 < POS_W) begin : g_rot
+        assign ctl_rotate = cur_type2 & pos_cur[STAGE+1];
+      end else begin : g_norot
+        assign ctl_rotate = 1'b0;
+      end
+    end
+  endgenerate
+  wire ctl_scale = cur_coded & cur_scale;
+  wire ctl_emit = ~cur_active | primed;
+
+  // --------------------------------------------------------------------------
+  // Butterfly arithmetic
+  // --------------------------------------------------------------------------
+  function [DW:0] round_sat;
+    input signed [DW:0] value;
+    input scale;
+    reg signed [DW+1:0] wide;
+    reg signed [DW:0] shifted;
+    begin
+      wide = {value[DW], value} + 1'b1;
+      shifted = scale ? wide[DW+1:1] : value;
+      if (shifted > $signed({2'b00, {(DW - 1) {1'b1}}})) round_sat = {1'b1, 1'b0, {(DW - 1) {1'b1}}};
+      else if (shifted < $signed({2'b11, {(DW - 1) {1'b0}}}))
+        round_sat = {1'b1, 1'b1, {(DW - 1) {1'b0}}};
+      else round_sat = {1'b0, shifted[DW-1:0]};
+    end
+  endfunction
+
+  // m is the kept sample, x the new one; returns {kept, output}
+  function [2*KW-1:0] butterfly;
+    input [KW-1:0] m;
+    input [KW-1:0] x;
+    input compute;
+    input rotate;
+    input scale;
+    reg signed [DW-1:0] m_re, m_im, x_re, x_im, b_re, b_im;
+    reg add_re, add_im;
+    reg signed [DW:0] sum_re, sum_im, dif_re, dif_im;
+    reg [DW:0] out_re, out_im, keep_re, keep_im;
+    reg asat_in;
+    reg [SW-1:0] out_sb, keep_sb;
+    begin
+      m_re = m[DW-1:0];
+      m_im = m[2*DW-1:DW];
+      x_re = x[DW-1:0];
+      x_im = x[2*DW-1:DW];
+      b_re = rotate ? x_im : x_re;
+      b_im = rotate ? x_re : x_im;
+      add_re = ~(rotate & (INVERSE != 0));
+      add_im = ~(rotate & (INVERSE == 0));
+      sum_re = add_re ? m_re + b_re : m_re - b_re;
+      dif_re = add_re ? m_re - b_re : m_re + b_re;
+      sum_im = add_im ? m_im + b_im : m_im - b_im;
+      dif_im = add_im ? m_im - b_im : m_im + b_im;
+      out_re = round_sat(sum_re, scale);
+      out_im = round_sat(sum_im, scale);
+      keep_re = round_sat(dif_re, scale);
+      keep_im = round_sat(dif_im, scale);
+      asat_in = m[2*DW+MDT_SB_ASAT] | x[2*DW+MDT_SB_ASAT];
+      out_sb = m[KW-1:2*DW];
+      out_sb[MDT_SB_ASAT] = asat_in | out_re[DW] | out_im[DW];
+      keep_sb = x[KW-1:2*DW];
+      keep_sb[MDT_SB_ASAT] = asat_in | keep_re[DW] | keep_im[DW];
+      if (compute)
+        butterfly = {
+          keep_sb, keep_im[DW-1:0], keep_re[DW-1:0], out_sb, out_im[DW-1:0], out_re[DW-1:0]
+        };
+      else butterfly = {x, m};
+    end
+  endfunction
+
+  wire [KW-1:0] in_word = {bf_in_sb, bf_in_im, bf_in_re};
+
+  reg out_valid_q;
+  reg [KW-1:0] out_word_q;
+
+  // RAM requests, seen by the bound checker
+  wire fb_rd_req;
+  wire fb_wr_now;
+  wire fb_wr_held;
+  wire fb_wr_ready;
+  reg [CFG_W-1:0] out_cfg_q;
+
+  generate
+    if (!USE_RAM) begin : g_flop
+
+      // ----------------------------------------------------------------------
+      // Feedback shift register
+      // ----------------------------------------------------------------------
+      reg  [   KW-1:0] fb_mem    [0:DELAY-1];
+      wire [   KW-1:0] fb_tail = fb_mem[DELAY-1];
+      wire [2*KW-1:0] fb_result = butterfly(fb_tail, in_word, ctl_compute, ctl_rotate, ctl_scale);
+      integer i;
+
+      always @(posedge clk) begin
+        if (step) begin
+          fb_mem[0] <= fb_result[2*KW-1:KW];
+          for (i = 1; i < DELAY; i = i + 1) fb_mem[i] <= fb_mem[i-1];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) out_valid_q <= 1'b0;
+        else out_valid_q <= bf_in_valid & ctl_emit;
+      end
+
+      always @(posedge clk) begin
+        if (bf_in_valid) begin
+          out_word_q <= cur_active ? fb_result[KW-1:0] : in_word;
+          out_cfg_q  <= {cur_coded, cur_size};
+        end
+      end
+
+      assign fb_rd_req   = 1'b0;
+      assign fb_wr_now   = 1'b0;
+      assign fb_wr_held  = 1'b0;
+      assign fb_wr_ready = 1'b0;
+
+    end else begin : g_ram
+
+      // ----------------------------------------------------------------------
+      // Feedback RAM, two samples a word, even reads and odd writes
+      // ----------------------------------------------------------------------
+      wire [WORD_AW-1:0] word_cur = addr_cur[ADDR_W-1:1];
+      wire rd_req = step & ~addr_cur[0];
+
+      reg s1_valid, s2_valid;
+      reg [KW-1:0] s1_word, s2_word;
+      reg [CFG_W-1:0] s1_cfg, s2_cfg;
+      reg s1_active, s1_emit, s1_compute, s1_rotate, s1_scale, s1_half;
+      reg s2_active, s2_emit, s2_compute, s2_rotate, s2_scale, s2_half;
+      reg [WORD_AW-1:0] s1_addr, s2_addr;
+      reg rd_back;
+      reg [2*KW-1:0] rd_word_q;
+      reg [KW-1:0] wr_low_q;
+      reg wr_pend_q;
+      reg [WORD_AW-1:0] wr_pend_addr_q;
+      reg [2*KW-1:0] wr_pend_data_q;
+      wire [2*KW-1:0] ram_rdata;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          s1_valid <= 1'b0;
+          s2_valid <= 1'b0;
+          rd_back  <= 1'b0;
+        end else begin
+          s1_valid <= bf_in_valid;
+          s2_valid <= s1_valid;
+          rd_back  <= rd_req;
+        end
+      end
+
+      always @(posedge clk) begin
+        s1_word    <= in_word;
+        s1_cfg     <= {cur_coded, cur_size};
+        s1_active  <= cur_active;
+        s1_emit    <= ctl_emit;
+        s1_compute <= ctl_compute;
+        s1_rotate  <= ctl_rotate;
+        s1_scale   <= ctl_scale;
+        s1_half    <= addr_cur[0];
+        s1_addr    <= word_cur;
+        s2_word    <= s1_word;
+        s2_cfg     <= s1_cfg;
+        s2_active  <= s1_active;
+        s2_emit    <= s1_emit;
+        s2_compute <= s1_compute;
+        s2_rotate  <= s1_rotate;
+        s2_scale   <= s1_scale;
+        s2_half    <= s1_half;
+        s2_addr    <= s1_addr;
+        if (rd_back) rd_word_q <= ram_rdata;
+      end
+
+      wire [KW-1:0] s2_kept = s2_half ? rd_word_q[2*KW-1:KW] : rd_word_q[KW-1:0];
+      wire [2*KW-1:0] s2_result = butterfly(s2_kept, s2_word, s2_compute, s2_rotate, s2_scale);
+      wire s2_step = s2_valid & s2_active;
+      wire wr_ready = s2_step & s2_half;
+
+      // A write meeting a read waits one cycle; the next read is two samples away
+      wire wr_now = wr_pend_q | (wr_ready & ~rd_req);
+      wire [WORD_AW-1:0] wr_addr = wr_pend_q ? wr_pend_addr_q : s2_addr;
+      wire [2*KW-1:0] wr_data = wr_pend_q ? wr_pend_data_q : {s2_result[2*KW-1:KW], wr_low_q};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) wr_pend_q <= 1'b0;
+        else wr_pend_q <= wr_ready & rd_req;
+      end
+
+      always @(posedge clk) begin
+        if (s2_step & ~s2_half) wr_low_q <= s2_result[2*KW-1:KW];
+        if (wr_ready & rd_req) begin
+          wr_pend_addr_q <= s2_addr;
+          wr_pend_data_q <= {s2_result[2*KW-1:KW], wr_low_q};
+        end
+      end
+
+      assign fb_rd_req   = rd_req;
+      assign fb_wr_now   = wr_now;
+      assign fb_wr_held  = wr_pend_q;
+      assign fb_wr_ready = wr_ready;
+
+      mdt_ram_sp #(
+          .DEPTH(WORDS),
+          .WIDTH(2 * KW)
+      ) u_fb_ram (
+          .clk      (clk),
+          .ram_en   (rd_req | wr_now),
+          .ram_we   (wr_now),
+          .ram_addr (wr_now ? wr_addr : word_cur),
+          .ram_wdata(wr_data),
+          .ram_rdata(ram_rdata)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) out_valid_q <= 1'b0;
+        else out_valid_q <= s2_valid & s2_emit;
+      end
+
+      always @(posedge clk) begin
+        if (s2_valid) begin
+          out_word_q <= s2_active ? s2_result[KW-1:0] : s2_word;
+          out_cfg_q  <= s2_cfg;
+        end
+      end
+
+    end
+  endgenerate
+
+  assign bf_out_valid = out_valid_q;
+  assign bf_out_re = out_word_q[DW-1:0];
+  assign bf_out_im = out_word_q[2*DW-1:DW];
+  assign bf_out_sb = out_word_q[KW-1:2*DW];
+  assign bf_out_cfg = out_cfg_q;
+
+endmodule

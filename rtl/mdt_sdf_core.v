@@ -1,0 +1,121 @@
+// ============================================================================
+// mdt_sdf_core.v : eleven SDF stages and five twiddle slots
+// ============================================================================
+
+module mdt_sdf_core (
+    clk,
+    rst_n,
+    sch_snap,
+    core_in_valid,
+    core_in_re,
+    core_in_im,
+    core_in_sb,
+    core_out_valid,
+    core_out_re,
+    core_out_im,
+    core_out_sb
+);
+
+  `include "mdt_defs.vh"
+
+  parameter INVERSE = 0;
+
+  localparam DW = MDT_DATA_W;
+  localparam SW = MDT_SB_W;
+  localparam CFG_W = 3;
+  localparam SLOTS = 5;
+  localparam FIRST_STAGE = INVERSE ? 0 : MDT_STAGES - 1;
+  localparam LAST_STAGE = INVERSE ? MDT_STAGES - 1 : 0;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2*MDT_SNAP_W-1:0] sch_snap;
+  input wire core_in_valid;
+  input wire signed [DW-1:0] core_in_re;
+  input wire signed [DW-1:0] core_in_im;
+  input wire [SW-1:0] core_in_sb;
+  output wire core_out_valid;
+  output wire signed [DW-1:0] core_out_re;
+  output wire signed [DW-1:0] core_out_im;
+  output wire [SW-1:0] core_out_sb;
+
+  // --------------------------------------------------------------------------
+  // Stage inputs and outputs
+  // --------------------------------------------------------------------------
+  wire            st_in_valid [0:MDT_STAGES-1];
+  wire   [DW-1:0] st_in_re    [0:MDT_STAGES-1];
+  wire   [DW-1:0] st_in_im    [0:MDT_STAGES-1];
+  wire   [SW-1:0] st_in_sb    [0:MDT_STAGES-1];
+  wire            st_out_valid[0:MDT_STAGES-1];
+  wire   [DW-1:0] st_out_re   [0:MDT_STAGES-1];
+  wire   [DW-1:0] st_out_im   [0:MDT_STAGES-1];
+  wire   [SW-1:0] st_out_sb   [0:MDT_STAGES-1];
+  wire [CFG_W-1:0] st_out_cfg [0:MDT_STAGES-1];
+
+  assign st_in_valid[FIRST_STAGE] = core_in_valid;
+  assign st_in_re[FIRST_STAGE] = core_in_re;
+  assign st_in_im[FIRST_STAGE] = core_in_im;
+  assign st_in_sb[FIRST_STAGE] = core_in_sb;
+
+  genvar k, j;
+  generate
+    for (k = 0; k < MDT_STAGES; k = k + 1) begin : g_stage
+      mdt_sdf_bf #(
+          .STAGE  (k),
+          .INVERSE(INVERSE)
+      ) u_bf (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .sch_snap    (sch_snap),
+          .bf_in_valid (st_in_valid[k]),
+          .bf_in_re    (st_in_re[k]),
+          .bf_in_im    (st_in_im[k]),
+          .bf_in_sb    (st_in_sb[k]),
+          .bf_out_valid(st_out_valid[k]),
+          .bf_out_re   (st_out_re[k]),
+          .bf_out_im   (st_out_im[k]),
+          .bf_out_sb   (st_out_sb[k]),
+          .bf_out_cfg  (st_out_cfg[k])
+      );
+    end
+
+    // Slot j sits behind the stage before it on the up position and behind
+    // stage 2j+1 on the down position
+    for (j = 0; j < SLOTS; j = j + 1) begin : g_slot
+      localparam UP_FROM = INVERSE ? 2 * j : 2 * j + 2;
+      localparam DN_TO = INVERSE ? 2 * j + 2 : 2 * j;
+
+      mdt_sdf_tw #(
+          .SLOT   (j),
+          .INVERSE(INVERSE)
+      ) u_tw (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .tw_up_in_valid (st_out_valid[UP_FROM]),
+          .tw_up_in_re    (st_out_re[UP_FROM]),
+          .tw_up_in_im    (st_out_im[UP_FROM]),
+          .tw_up_in_sb    (st_out_sb[UP_FROM]),
+          .tw_up_in_cfg   (st_out_cfg[UP_FROM]),
+          .tw_up_out_valid(st_in_valid[2*j+1]),
+          .tw_up_out_re   (st_in_re[2*j+1]),
+          .tw_up_out_im   (st_in_im[2*j+1]),
+          .tw_up_out_sb   (st_in_sb[2*j+1]),
+          .tw_dn_in_valid (st_out_valid[2*j+1]),
+          .tw_dn_in_re    (st_out_re[2*j+1]),
+          .tw_dn_in_im    (st_out_im[2*j+1]),
+          .tw_dn_in_sb    (st_out_sb[2*j+1]),
+          .tw_dn_in_cfg   (st_out_cfg[2*j+1]),
+          .tw_dn_out_valid(st_in_valid[DN_TO]),
+          .tw_dn_out_re   (st_in_re[DN_TO]),
+          .tw_dn_out_im   (st_in_im[DN_TO]),
+          .tw_dn_out_sb   (st_in_sb[DN_TO])
+      );
+    end
+  endgenerate
+
+  assign core_out_valid = st_out_valid[LAST_STAGE];
+  assign core_out_re = st_out_re[LAST_STAGE];
+  assign core_out_im = st_out_im[LAST_STAGE];
+  assign core_out_sb = st_out_sb[LAST_STAGE];
+
+endmodule

@@ -1,0 +1,336 @@
+// ============================================================================
+// mdt_sdf_tw.v : twiddle slot shared by two stage positions
+// ============================================================================
+
+module mdt_sdf_tw (
+    clk,
+    rst_n,
+    tw_up_in_valid,
+    tw_up_in_re,
+    tw_up_in_im,
+    tw_up_in_sb,
+    tw_up_in_cfg,
+    tw_up_out_valid,
+    tw_up_out_re,
+    tw_up_out_im,
+    tw_up_out_sb,
+    tw_dn_in_valid,
+    tw_dn_in_re,
+    tw_dn_in_im,
+    tw_dn_in_sb,
+    tw_dn_in_cfg,
+    tw_dn_out_valid,
+    tw_dn_out_re,
+    tw_dn_out_im,
+    tw_dn_out_sb
+);
+
+  `include "mdt_defs.vh"
+
+  parameter SLOT = 0;
+  parameter INVERSE = 0;
+
+  localparam DW = MDT_DATA_W;
+  localparam SW = MDT_SB_W;
+  localparam KW = 2 * DW + SW;
+  localparam POS_W = MDT_STAGES;
+  localparam CFG_W = 3;
+  localparam LATENCY = 6;
+  localparam TW_W = 17;
+  localparam TW_FRAC = 15;
+  localparam S_UP = INVERSE ? 2 * SLOT + 1 : 2 * SLOT + 2;
+  localparam S_DN = INVERSE ? 2 * SLOT + 2 : 2 * SLOT + 1;
+  localparam HAS_UP = (S_UP + 2 <= MDT_STAGES) ? 1 : 0;
+  localparam HAS_DN = (S_DN + 2 <= MDT_STAGES) ? 1 : 0;
+
+  input wire clk;
+  input wire rst_n;
+  input wire tw_up_in_valid;
+  input wire signed [DW-1:0] tw_up_in_re;
+  input wire signed [DW-1:0] tw_up_in_im;
+  input wire [SW-1:0] tw_up_in_sb;
+  input wire [CFG_W-1:0] tw_up_in_cfg;
+  output wire tw_up_out_valid;
+  output wire signed [DW-1:0] tw_up_out_re;
+  output wire signed [DW-1:0] tw_up_out_im;
+  output wire [SW-1:0] tw_up_out_sb;
+  input wire tw_dn_in_valid;
+  input wire signed [DW-1:0] tw_dn_in_re;
+  input wire signed [DW-1:0] tw_dn_in_im;
+  input wire [SW-1:0] tw_dn_in_sb;
+  input wire [CFG_W-1:0] tw_dn_in_cfg;
+  output wire tw_dn_out_valid;
+  output wire signed [DW-1:0] tw_dn_out_re;
+  output wire signed [DW-1:0] tw_dn_out_im;
+  output wire [SW-1:0] tw_dn_out_sb;
+
+  // --------------------------------------------------------------------------
+  // Slot use per position
+  // --------------------------------------------------------------------------
+  // cfg = {coded, size}; position s multiplies when L has the parity of s and
+  // the pair ending at s is active
+  function wants;
+    input [CFG_W-1:0] cfg;
+    input integer s;
+    reg [3:0] log_n;
+    begin
+      log_n = 4'd8 + {2'b00, cfg[1:0]};
+      wants = cfg[2] & (log_n[0] == s[0]) & (s + 2 <= log_n);
+    end
+  endfunction
+
+  wire up_use = HAS_UP && tw_up_in_valid && wants(tw_up_in_cfg, S_UP);
+  wire dn_want = HAS_DN && tw_dn_in_valid && wants(tw_dn_in_cfg, S_DN);
+
+  // Both positions want the slot only while a frame of the other parity
+  // drains; the downstream sample is then a flush sample and skips its twiddle.
+  wire dn_use = dn_want & ~up_use;
+
+  // --------------------------------------------------------------------------
+  // Position counters, one per position
+  // --------------------------------------------------------------------------
+  reg [POS_W-1:0] up_pos_q, dn_pos_q;
+  wire [POS_W-1:0] up_pos = tw_up_in_sb[MDT_SB_FIRST] ? {POS_W{1'b0}} : up_pos_q + 1'b1;
+  wire [POS_W-1:0] dn_pos = tw_dn_in_sb[MDT_SB_FIRST] ? {POS_W{1'b0}} : dn_pos_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_pos_q <= {POS_W{1'b1}};
+      dn_pos_q <= {POS_W{1'b1}};
+    end else begin
+      if (tw_up_in_valid) up_pos_q <= up_pos;
+      if (tw_dn_in_valid) dn_pos_q <= dn_pos;
+    end
+  end
+
+  // e = beta(q) n 2^(9-s)
+  function [10:0] tw_index;
+    input [POS_W-1:0] pos;
+    input integer s;
+    reg [1:0] quarter;
+    reg [POS_W-1:0] n;
+    reg [POS_W+1:0] product;
+    begin
+      quarter = pos[s+:2];
+      n = pos & ((1 << s) - 1);
+      product = {2'b00, n} * {quarter[0], quarter[1]};
+      tw_index = product << (9 - s);
+    end
+  endfunction
+
+  wire [10:0] c0_index = up_use ? tw_index(up_pos, S_UP) : tw_index(dn_pos, S_DN);
+  wire c0_valid = up_use | dn_use;
+  wire [KW-1:0] c0_word = up_use ? {tw_up_in_sb, tw_up_in_im, tw_up_in_re} :
+                                   {tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re};
+
+  // --------------------------------------------------------------------------
+  // Twiddle lookup
+  // --------------------------------------------------------------------------
+  reg [6:1] valid_s;
+  reg [6:1] route_up_s;
+  reg [KW-1:0] word_s1, word_s2, word_s3, word_s4;
+  reg [10:0] index_s1;
+  reg [2:0] octant_s2;
+  reg [TW_W-1:0] cos_s2, sin_s2, sum_s2, diff_s2;
+
+  wire [8:0] fold_s1 = index_s1[8] ? 9'd256 - {1'b0, index_s1[7:0]} : {1'b0, index_s1[7:0]};
+  wire [TW_W-1:0] rom_cos, rom_sin, rom_sum, rom_diff;
+
+  mdt_twiddle_rom u_rom (
+      .rom_index(fold_s1),
+      .rom_cos  (rom_cos),
+      .rom_sin  (rom_sin),
+      .rom_sum  (rom_sum),
+      .rom_diff (rom_diff)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s    <= 6'd0;
+      route_up_s <= 6'd0;
+    end else begin
+      valid_s    <= {valid_s[5:1], c0_valid};
+      route_up_s <= {route_up_s[5:1], up_use};
+    end
+  end
+
+  always @(posedge clk) begin
+    index_s1  <= c0_index;
+    word_s1   <= c0_word;
+    octant_s2 <= index_s1[10:8];
+    cos_s2    <= rom_cos;
+    sin_s2    <= rom_sin;
+    sum_s2    <= rom_sum;
+    diff_s2   <= rom_diff;
+    word_s2   <= word_s1;
+    word_s3   <= word_s2;
+    word_s4   <= word_s3;
+  end
+
+  // --------------------------------------------------------------------------
+  // Octant mapping, operands of the three multipliers
+  // --------------------------------------------------------------------------
+  // C, S of the angle from the first octant. Forward w = C - jS, inverse
+  // w = C + jS; w_diff = w_re - w_im comes from the table sum or difference.
+  reg signed [TW_W:0] w_re, w_im, w_diff;
+  wire signed [TW_W:0] c_pos = {1'b0, cos_s2};
+  wire signed [TW_W:0] s_pos = {1'b0, sin_s2};
+  wire signed [TW_W:0] a_pos = {1'b0, sum_s2};
+  wire signed [TW_W:0] b_pos = {1'b0, diff_s2};
+  wire signed [TW_W:0] c_neg = -c_pos;
+  wire signed [TW_W:0] s_neg = -s_pos;
+  wire signed [TW_W:0] a_neg = -a_pos;
+  wire signed [TW_W:0] b_neg = -b_pos;
+
+  always @(*) begin
+    case ({
+      INVERSE != 0, octant_s2
+    })
+      4'h0: {w_re, w_im, w_diff} = {c_pos, s_neg, a_pos};
+      4'h1: {w_re, w_im, w_diff} = {s_pos, c_neg, a_pos};
+      4'h2: {w_re, w_im, w_diff} = {s_neg, c_neg, b_pos};
+      4'h3: {w_re, w_im, w_diff} = {c_neg, s_neg, b_neg};
+      4'h4: {w_re, w_im, w_diff} = {c_neg, s_pos, a_neg};
+      4'h5: {w_re, w_im, w_diff} = {s_neg, c_pos, a_neg};
+      4'h6: {w_re, w_im, w_diff} = {s_pos, c_pos, b_neg};
+      4'h7: {w_re, w_im, w_diff} = {c_pos, s_pos, b_pos};
+      4'h8: {w_re, w_im, w_diff} = {c_pos, s_pos, b_pos};
+      4'h9: {w_re, w_im, w_diff} = {s_pos, c_pos, b_neg};
+      4'hA: {w_re, w_im, w_diff} = {s_neg, c_pos, a_neg};
+      4'hB: {w_re, w_im, w_diff} = {c_neg, s_pos, a_neg};
+      4'hC: {w_re, w_im, w_diff} = {c_neg, s_neg, b_neg};
+      4'hD: {w_re, w_im, w_diff} = {s_neg, c_neg, b_pos};
+      4'hE: {w_re, w_im, w_diff} = {s_pos, c_neg, a_pos};
+      default: {w_re, w_im, w_diff} = {c_pos, s_neg, a_pos};
+    endcase
+  end
+
+  wire signed [DW-1:0] x2_re = word_s2[DW-1:0];
+  wire signed [DW-1:0] x2_im = word_s2[2*DW-1:DW];
+  wire signed [DW:0] a1 = x2_re - x2_im;
+  wire signed [DW:0] a2 = x2_re + x2_im;
+
+  wire signed [DW+TW_W+1:0] m1, m2;
+  wire signed [DW+TW_W:0] m3;
+
+  mdt_mul2 #(
+      .A_W(DW + 1),
+      .B_W(TW_W + 1)
+  ) u_mul_re (
+      .clk   (clk),
+      .mul_en(1'b1),
+      .mul_a (a1),
+      .mul_b (w_re),
+      .mul_p (m1)
+  );
+
+  mdt_mul2 #(
+      .A_W(DW + 1),
+      .B_W(TW_W + 1)
+  ) u_mul_im (
+      .clk   (clk),
+      .mul_en(1'b1),
+      .mul_a (a2),
+      .mul_b (w_im),
+      .mul_p (m2)
+  );
+
+  mdt_mul2 #(
+      .A_W(DW),
+      .B_W(TW_W + 1)
+  ) u_mul_common (
+      .clk   (clk),
+      .mul_en(1'b1),
+      .mul_a (x2_im),
+      .mul_b (w_diff),
+      .mul_p (m3)
+  );
+
+  // --------------------------------------------------------------------------
+  // Sums, rounding and saturation
+  // --------------------------------------------------------------------------
+  localparam PW = DW + TW_W + 3;
+
+  reg signed [PW-1:0] prod_re_s5, prod_im_s5;
+  reg [SW-1:0] sb_s5;
+  reg signed [DW-1:0] out_re_s6, out_im_s6;
+  reg [SW-1:0] out_sb_s6;
+
+  always @(posedge clk) begin
+    prod_re_s5 <= m1 + m3;
+    prod_im_s5 <= m2 + m3;
+    sb_s5      <= word_s4[KW-1:2*DW];
+  end
+
+  function [DW:0] round_sat;
+    input signed [PW-1:0] value;
+    reg signed [PW-1:0] shifted;
+    begin
+      shifted = (value + (1 <<< (TW_FRAC - 1))) >>> TW_FRAC;
+      if (shifted > $signed({{(PW - DW + 1) {1'b0}}, {(DW - 1) {1'b1}}}))
+        round_sat = {1'b1, 1'b0, {(DW - 1) {1'b1}}};
+      else if (shifted < $signed({{(PW - DW + 1) {1'b1}}, {(DW - 1) {1'b0}}}))
+        round_sat = {1'b1, 1'b1, {(DW - 1) {1'b0}}};
+      else round_sat = {1'b0, shifted[DW-1:0]};
+    end
+  endfunction
+
+  wire [DW:0] round_re = round_sat(prod_re_s5);
+  wire [DW:0] round_im = round_sat(prod_im_s5);
+
+  always @(posedge clk) begin
+    out_re_s6 <= round_re[DW-1:0];
+    out_im_s6 <= round_im[DW-1:0];
+    out_sb_s6 <= sb_s5;
+    out_sb_s6[MDT_SB_ASAT] <= sb_s5[MDT_SB_ASAT] | round_re[DW] | round_im[DW];
+  end
+
+  wire mult_valid = valid_s[6];
+  wire mult_up = route_up_s[6];
+  wire [KW-1:0] mult_word = {out_sb_s6, out_im_s6, out_re_s6};
+
+  // --------------------------------------------------------------------------
+  // Pass paths of the same latency
+  // --------------------------------------------------------------------------
+  wire up_pass_valid, dn_pass_valid;
+  wire [KW-1:0] up_pass_word, dn_pass_word;
+
+  mdt_sdf_dly #(
+      .WIDTH  (KW),
+      .LATENCY(HAS_UP ? LATENCY : 0)
+  ) u_up_pass (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dly_in_valid (tw_up_in_valid & ~up_use),
+      .dly_in_word  ({tw_up_in_sb, tw_up_in_im, tw_up_in_re}),
+      .dly_out_valid(up_pass_valid),
+      .dly_out_word (up_pass_word)
+  );
+
+  mdt_sdf_dly #(
+      .WIDTH  (KW),
+      .LATENCY(HAS_DN ? LATENCY : 0)
+  ) u_dn_pass (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dly_in_valid (tw_dn_in_valid & ~dn_use),
+      .dly_in_word  ({tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re}),
+      .dly_out_valid(dn_pass_valid),
+      .dly_out_word (dn_pass_word)
+  );
+
+  wire take_up = mult_valid & mult_up;
+  wire take_dn = mult_valid & ~mult_up;
+  wire [KW-1:0] up_word = take_up ? mult_word : up_pass_word;
+  wire [KW-1:0] dn_word = take_dn ? mult_word : dn_pass_word;
+
+  assign tw_up_out_valid = up_pass_valid | take_up;
+  assign tw_up_out_re = up_word[DW-1:0];
+  assign tw_up_out_im = up_word[2*DW-1:DW];
+  assign tw_up_out_sb = up_word[KW-1:2*DW];
+  assign tw_dn_out_valid = dn_pass_valid | take_dn;
+  assign tw_dn_out_re = dn_word[DW-1:0];
+  assign tw_dn_out_im = dn_word[2*DW-1:DW];
+  assign tw_dn_out_sb = dn_word[KW-1:2*DW];
+
+endmodule
