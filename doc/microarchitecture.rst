@@ -30,7 +30,7 @@ mdt_xsp      mdt_xsp
 mdt_fiv      mdt_fiv
 mdt_pk       mdt_pk, mdt_pk_thr, mdt_sqrt
 mdt_wr       mdt_wr
-mdt_reg      mdt_reg
+mdt_reg      mdt_reg, mdt_reg_stat
 lane         mdt_lane
 top          mdt_top
 ============ ==============================================================

@@ -1,0 +1,267 @@
+==========================================
+Control Units: mdt_reg and mdt_wr
+==========================================
+
+1 Design
+========
+
+``mdt_reg`` is the APB4 slave of the block. It holds the settings, the two
+template buffers, the command pulses, the ring registers, the statistics
+and the interrupt. ``mdt_wr`` queues the echo, no-echo and frame records
+of both lanes, gives them ring slots and writes them to memory as AXI4
+bursts. Both units run on ``clk`` with the synchronized active-low reset,
+and their ports are those of the Microarchitecture document, sections 4.6
+and 4.7. The register map and the record layout are those of the Interface
+Specification, sections 7, 8 and 10, and ``sw/mdt_regs.h`` gives the same
+offsets, fields and reset values to software.
+
+``mdt_reg`` is split into ``mdt_reg`` (APB decode, settings, template
+buffers, commands, interrupt) and ``mdt_reg_stat`` (statistics counters).
+``mdt_wr`` is one module.
+
+2 mdt_reg
+=========
+
+2.1 APB4 timing
+---------------
+
+Every transfer completes in its first access cycle. PREADY comes from a
+flop that reset clears, so it is low in reset and in the first cycle after
+the reset release, which gives a transfer whose access phase meets that
+cycle one wait state.
+
+The address, the write data and the byte strobes are decoded in the setup
+phase (and in a wait cycle), because APB4 holds them stable until the
+transfer completes. The read multiplexer, the merged write value, the
+legality check and the address error are registered there. Only two checks
+are made in the access phase from live inputs: LOAD_TPL against
+``sch_tpl_job``, and RING_BASE or RING_SIZE against ``sch_running``,
+``sch_busy`` and ``wr_busy``. PRDATA is the registered read value, so a
+register read shows its value in the setup cycle. PSLVERR is high only in
+the completing access phase.
+
+A write takes effect at the clock edge that ends its access phase. Command
+pulses (``reg_run``, ``reg_stop``, ``reg_clr_stat``, ``reg_tpl_load``) and
+``reg_ring_cfg_wr`` are high for one cycle after that edge.
+
+2.2 Access rules
+----------------
+
+The following table gives the outcome of a transfer by register kind.
+
+============== ======================== =====================================
+Kind           Read                     Write
+============== ======================== =====================================
+undefined      PSLVERR, data 0          PSLVERR, nothing changes
+RO             value                    PSLVERR, nothing changes
+RW             value                    merged with PSTRB, then checked
+W1C            value                    bits set in PWDATA and enabled by
+                                        PSTRB are cleared
+WO (CMD)       0                        bits enabled by PSTRB are the command
+WO (TPL_DATA)  0                        sample written when PSTRB[1:0] = 11
+============== ======================== =====================================
+
+An offset with PADDR[1:0] nonzero is undefined. A PSTRB of 0 on a writable
+register changes nothing and completes without error. Undefined offsets and
+read-only registers answer PSLVERR whatever PSTRB holds.
+
+The legality check applies to the 32-bit value the register would take.
+Bits above a field must be zero, and a FIR coefficient must lie in -2,048 to
+2,047 (bits 31:11 all equal). TPL_DATA must have bits 31:16 zero, and a
+write that enables only one of its two low bytes is illegal. CMD must have
+bits 31:4 zero, RUN and STOP together are illegal, and LOAD_TPL while
+``sch_tpl_job`` is high is refused. An illegal write changes nothing,
+including any other command bits of the same CMD write.
+
+2.3 Settings
+------------
+
+CFG_BINS and CFG_BINW are stored as 2-bit codes and read back as the
+written values. ``reg_cfg`` carries the settings at the MDT_CFG_* offsets of
+``mdt_defs.vh``, FIR coefficient j in bits 123 + 12j up. FIR_COEF reads are
+sign-extended. The FIR coefficients reset to 0.
+
+2.4 Template buffers
+--------------------
+
+Two ``mdt_ram_sp`` of 256 x 16 hold the template. A pointer bit selects the
+committed buffer. The staging buffer is written by TPL_DATA at TPL_INDEX,
+and TPL_INDEX then advances modulo 256. The committed buffer is read by
+``sch_tpl_rd_en`` at ``sch_tpl_rd_addr`` and ``reg_tpl_rd_data`` follows one
+cycle later, from the buffer that was committed at the read. LOAD_TPL flips
+the pointer, sets the valid bit, returns TPL_INDEX to 0 and pulses
+``reg_tpl_load``. Reset clears the valid bit and the pointer. The contents
+are undefined after reset.
+
+2.5 Interrupt and statistics
+----------------------------
+
+IRQ_STATUS is updated every cycle as (status and not cleared bits) or new
+causes, so a cause in the cycle of a W1C write stays set. ``irq`` is the
+registered OR of IRQ_STATUS and IRQ_ENABLE and follows a change of either
+by one cycle.
+
+The following table lists the statistics counters and their inputs.
+
+================ ========== =================================================
+Register         Offset     Increment per cycle
+================ ========== =================================================
+STAT_DROP        0x180      number of bits set in ``tdc_drop`` (up to 16)
+STAT_STALL       0x184      ``seq_stall``
+STAT_SAT         0x188      number of bits set in ``hst_sat_inc``
+STAT_FRAMES      0x18C      ``wr_frame_done``
+STAT_REC_DROP    0x190      ``wr_rec_drop``
+STAT_AXI_ERR     0x194      ``wr_axi_err``
+STAT_SHOT_TMO    0x198      ``seq_shot_timeout``
+================ ========== =================================================
+
+The increment is registered before the 32-bit saturating add, so a counter
+shows an event two cycles after its input pulse. CLR_STAT clears the
+counter and the registered increment at the end of its access phase, so an
+increment presented in that cycle is lost and the counter reads 0. CH_RATE
+and CH_OOG are read directly from ``tdc_rate``.
+
+3 mdt_wr
+========
+
+3.1 Record path
+---------------
+
+The following table lists the stages of a record.
+
+================ ============================================================
+Stage            Contents
+================ ============================================================
+lane queues      one ``mdt_fifo`` of 4 records per lane
+frame hold       one frame record and a fence count per lane
+record FIFO      ``mdt_ram_2p`` of 128 x 128 and one frame bit per entry
+burst builder    ring slot assignment, drops at the head
+descriptors      three ``mdt_fifo`` of 8 (address, data, response)
+beat buffer      ``mdt_fifo`` of 2 records feeding W
+================ ============================================================
+
+Lane records enter their lane queue in the cycle they are offered. A record
+offered to a full lane queue is dropped. The lane queues and the frame hold
+move one record a cycle into the record FIFO, so the two lanes together can
+offer 8 records in one burst and one record a cycle on average. When the
+frame record arrives the hold notes how many records of each lane queue are
+ahead of it, including records offered in the same cycle. Only those
+records may pass it, after which it enters the FIFO ahead of any later
+lane record. A frame record that arrives while an earlier one is still held
+is dropped. This cannot happen with ``mdt_sch``, whose frame records are
+many thousands of cycles apart.
+
+``mdt_wr`` fills in the frame record's count and REC_DROP fields. The count
+is the number of lane records offered since the previous frame record, up
+to and including its own cycle, saturating at 127. REC_DROP is set if one of
+those records was dropped on arrival, and it is set again at the FIFO head
+if one of them was dropped there.
+
+The record FIFO, the lane queues and the frame hold hold 137 records in
+all, more than the 65 records a frame can have.
+
+3.2 Bursts
+----------
+
+The burst builder takes one record a cycle from the FIFO head. If the ring
+is full the record is dropped. Otherwise it is given the next ring slot and
+appended to the open burst. A burst closes when it holds a frame record,
+when it reaches 8 records (16 beats), at the ring end, before a 4 KB
+boundary, when the FIFO head is empty, and before a drop. A new burst is
+opened only while fewer than 8 bursts are outstanding. The ring is full
+when the slot after the next one to be assigned is RING_TAIL, so slots
+assigned and not yet answered count as used.
+
+A closed burst is queued for the address, data and response channels. The
+address channel sends AWADDR = RING_BASE + 16 x slot and AWLEN = 2 x records
+- 1, from registers. The data of a burst is read from the FIFO only after
+its address handshake, so write data never leads its address. The records
+are read into the 2-record beat buffer at one record per two cycles, which
+sustains one beat per cycle. WSTRB is 8'hFF.
+
+Responses arrive in order. Each advances RING_HEAD by the records of its
+burst, wrapping at RING_SIZE. A response other than OKAY pulses
+``wr_axi_err``, and the response of a burst that ends with a frame record
+pulses ``wr_frame_done``, one cycle after the handshake. BREADY is a flop
+that reset clears and is high otherwise. A response that arrives with no
+burst outstanding belongs to a burst abandoned by a reset and is accepted
+and ignored.
+
+Every dropped record pulses ``wr_rec_drop`` once. Up to 4 records can be
+dropped in one cycle (both lane queues, the frame hold and the FIFO head),
+so the pulses are spread over the following cycles by a counter.
+``reg_ring_cfg_wr`` returns RING_HEAD and the slot counter to 0 and loads
+the slot address from RING_BASE. ``wr_busy`` is high while a record is
+queued anywhere, a burst is open or a burst is outstanding.
+
+4 Verification
+==============
+
+The unit benches are ``dv/unit/reg`` and ``dv/unit/wr``, run with
+``make test-reg`` and ``make test-wr``. Both start from random initial
+state with assertions on, and both compare against models written from the
+Interface Specification. The bound checkers ``mdt_reg_chk`` and
+``mdt_wr_chk`` hold the APB4 and AXI4 rules.
+
+The following table lists the register bench cases.
+
+=============== =============================================================
+Case            What is checked
+=============== =============================================================
+reset_values    every register after reset, ``reg_cfg`` and outputs
+access          every word offset read, unaligned offsets, writes to RO
+                and undefined offsets change nothing, WO reads 0
+legal           boundary and random values of every RW register, CMD,
+                IRQ_STATUS and TPL_DATA against the legality rules
+pstrb           random byte strobes on every RW register, PSTRB = 0,
+                strobes on CMD, TPL_DATA and IRQ_STATUS
+w1c             every cause sets its bit and ``irq``, W1C with the same
+                cause in the access cycle, W1C of other bits
+stat            every counter, 16 drops in one cycle, CLR_STAT with an
+                increment of every counter in the access cycle, increment
+                one cycle later, saturation, CH_RATE and CH_OOG
+cmd             command pulses, RUN with STOP refused, ``reg_cfg`` image
+tpl             staging writes with wrap, LOAD_TPL, committed reads during
+                staging writes, LOAD_TPL refused during a job and in the
+                cycle a job starts, swap, reset clears valid
+ring            RING_BASE and RING_SIZE refused while running or busy and
+                when busy rises in the access cycle, tail reset, limits
+reset_mid       reset in an access phase, a transfer in the first cycle
+                after reset, a transfer held across the reset release
+random          4,000 mixed transfers with changing status inputs
+header          ``sw/mdt_regs.h`` values and record field macros against
+                ``mdt_defs.vh`` (through DPI-C)
+=============== =============================================================
+
+The saturation case presets two counters near 2^32 through a hierarchical
+force, because counting there takes too long.
+
+The following table lists the writer bench cases. Its AXI4 slave memory
+stalls AW and W at random, delays responses at random and can answer
+SLVERR or DECERR. A firmware model reads the ring from RING_TAIL to
+RING_HEAD and checks every record against what was offered.
+
+=============== =============================================================
+Case            What is checked
+=============== =============================================================
+basic           two lanes, no stalls, no drop
+both_lanes      back-to-back bursts on both lanes, stalls and response delays,
+                no drop
+wrap4k          a 21-slot ring across a 4 KB boundary, then a 300-slot ring
+                starting 16 bytes below one
+ring_full       tail held at 0, exactly 15 records written and the rest
+                dropped and counted, frame records dropped, then recovery
+fifo_full       AW stalled, drops counted, at least 65 records held
+outstanding     responses held, exactly 8 bursts outstanding
+axi_err         30 % error responses, ring advances, frame done still given
+reset_mid       reset in mid-traffic, nothing issued in reset, a stale
+                response ignored, clean traffic after
+random          six phases with random ring, stalls, errors and traffic
+=============== =============================================================
+
+At the end of every phase the bench checks that each record offered was
+written once or dropped, that lane order and the frame record position are
+kept, that each frame record's count and REC_DROP field are right, and that
+drop, frame-done and error pulses match the model. The slave checks that
+each burst starts at the next ring slot, that the ring never holds more
+than RING_SIZE - 1 records, and RING_HEAD after every response.

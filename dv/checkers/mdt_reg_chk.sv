@@ -1,0 +1,171 @@
+// ============================================================================
+// mdt_reg_chk.sv : APB4 slave and register file checks
+// ============================================================================
+
+module mdt_reg_chk #(
+    parameter int NUM_CHANNELS = 16
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [11:0] paddr,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        reg_run,
+    input logic        reg_stop,
+    input logic        reg_clr_stat,
+    input logic        reg_tpl_load,
+    input logic        reg_ring_cfg_wr,
+    input logic        sch_tpl_job,
+    input logic        sch_running,
+    input logic        sch_busy,
+    input logic        wr_busy,
+    input logic [31:0] reg_ring_base,
+    input logic [15:0] reg_ring_size,
+    input logic [15:0] reg_ring_tail,
+    input logic [ 1:0] reg_cfg_size,
+    input logic [11:0] reg_cfg_shots,
+    input logic [15:0] reg_cfg_period,
+    input logic [15:0] reg_cfg_chen,
+    input logic [15:0] reg_cfg_seed,
+    input logic [ 7:0] reg_cfg_pksep,
+    input logic [ 5:0] reg_irq_status,
+    input logic [ 5:0] reg_irq_enable,
+    input logic        irq
+);
+
+  // --------------------------------------------------------------------------
+  // APB4 slave
+  // --------------------------------------------------------------------------
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready)
+  else $error("TEST FAILED: PREADY high in reset");
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready)
+  else $error("TEST FAILED: PREADY low outside reset");
+
+  a_slverr_in_access :
+  assert property (@(posedge clk) pslverr |-> psel && penable && pready)
+  else $error("TEST FAILED: PSLVERR outside the completing access phase");
+
+  // Master rules, so that a bench fault is not taken for a design fault
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && $past(
+      rst_n
+  ) |-> $past(
+      psel
+  ))
+  else $error("TEST FAILED: access phase without setup phase");
+
+  a_stable_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && $past(
+      psel && rst_n
+  ) |-> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
+  else $error("TEST FAILED: APB payload changed during the transfer");
+
+  // --------------------------------------------------------------------------
+  // Command pulses
+  // --------------------------------------------------------------------------
+  a_run_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_run |=> !reg_run)
+  else $error("TEST FAILED: reg_run longer than one cycle");
+
+  a_stop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_stop |=> !reg_stop)
+  else $error("TEST FAILED: reg_stop longer than one cycle");
+
+  a_clr_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_clr_stat |=> !reg_clr_stat)
+  else $error("TEST FAILED: reg_clr_stat longer than one cycle");
+
+  a_run_stop_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(reg_run && reg_stop))
+  else $error("TEST FAILED: RUN and STOP issued together");
+
+  a_load_not_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_tpl_load |-> $past(!sch_tpl_job))
+  else $error("TEST FAILED: LOAD_TPL taken while a template job ran");
+
+  a_ring_cfg_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_ring_cfg_wr |-> $past(
+      !sch_running && !sch_busy && !wr_busy
+  ))
+  else $error("TEST FAILED: ring settings changed while busy");
+
+  // --------------------------------------------------------------------------
+  // Settings never hold an illegal value
+  // --------------------------------------------------------------------------
+  a_legal_settings :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_cfg_shots != 0 && reg_cfg_period >= 32 && reg_cfg_chen != 0
+      && reg_cfg_seed != 0 && reg_cfg_pksep != 0)
+  else $error("TEST FAILED: a setting holds an illegal value");
+
+  a_legal_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_ring_base[3:0] == 4'd0 && reg_ring_size >= 2 && reg_ring_tail < reg_ring_size)
+  else $error("TEST FAILED: ring register holds an illegal value");
+
+  // --------------------------------------------------------------------------
+  // Interrupt
+  // --------------------------------------------------------------------------
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
+      |(reg_irq_status & reg_irq_enable)
+  ))
+  else $error("TEST FAILED: irq does not follow IRQ_STATUS & IRQ_ENABLE");
+
+endmodule
+
+bind mdt_reg mdt_reg_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_mdt_reg_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .paddr          (paddr),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .pwdata         (pwdata),
+    .pstrb          (pstrb),
+    .prdata         (prdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .reg_run        (reg_run),
+    .reg_stop       (reg_stop),
+    .reg_clr_stat   (reg_clr_stat),
+    .reg_tpl_load   (reg_tpl_load),
+    .reg_ring_cfg_wr(reg_ring_cfg_wr),
+    .sch_tpl_job    (sch_tpl_job),
+    .sch_running    (sch_running),
+    .sch_busy       (sch_busy),
+    .wr_busy        (wr_busy),
+    .reg_ring_base  (reg_ring_base),
+    .reg_ring_size  (reg_ring_size),
+    .reg_ring_tail  (reg_ring_tail),
+    .reg_cfg_size   (reg_cfg_size),
+    .reg_cfg_shots  (reg_cfg_shots),
+    .reg_cfg_period (reg_cfg_period),
+    .reg_cfg_chen   (reg_cfg_chen),
+    .reg_cfg_seed   (reg_cfg_seed),
+    .reg_cfg_pksep  (reg_cfg_pksep),
+    .reg_irq_status (reg_irq_status),
+    .reg_irq_enable (reg_irq_enable),
+    .irq            (irq)
+);
