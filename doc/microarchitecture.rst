@@ -22,7 +22,7 @@ mdt_tdc      mdt_tdc, mdt_tdc_chan
 mdt_hst      mdt_hst, mdt_hst_eng, mdt_hst_rd
 mdt_seq      mdt_seq
 mdt_sch      mdt_sch, mdt_sch_feed
-mdt_pil      mdt_pil, mdt_pil_tab (generated tables)
+mdt_pil      mdt_pil, mdt_pil_bg, mdt_pil_tab (generated tables)
 mdt_fir      mdt_fir
 mdt_ffw      mdt_ffw, mdt_sdf_core, mdt_sdf_bf, mdt_sdf_tw, mdt_sdf_dly,
              mdt_twiddle_rom (generated)

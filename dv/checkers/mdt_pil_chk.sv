@@ -1,0 +1,107 @@
+// ============================================================================
+// mdt_pil_chk.sv : mdt_pil stream and summary assertions
+// ============================================================================
+
+module mdt_pil_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       lane_valid,
+    input logic [9:0] lane_sb,
+    input logic       pil_valid,
+    input logic [9:0] pil_sb,
+    input logic       pil_info_valid
+);
+
+  localparam int SB_FIRST = 0;
+  localparam int SB_LAST = 1;
+  localparam int SB_JOB_LSB = 6;
+  localparam logic [1:0] JOB_DATA = 2'd0;
+
+  // --------------------------------------------------------------------------
+  // Job framing on both sides
+  // --------------------------------------------------------------------------
+  logic       in_open;
+  logic       out_open;
+  logic [9:0] in_sb_job;
+  logic [9:0] out_sb_job;
+  int         in_count;
+  int         out_count;
+  int         in_lengths                                                  [$];
+  int         pending_info;
+  logic       length_ok;
+  logic       info_ok;
+
+  wire        in_start = lane_valid && lane_sb[SB_FIRST];
+  wire        in_end = lane_valid && lane_sb[SB_LAST];
+  wire        out_start = pil_valid && pil_sb[SB_FIRST];
+  wire        out_end = pil_valid && pil_sb[SB_LAST];
+  wire        out_data_end = out_end && pil_sb[SB_JOB_LSB+:2] == JOB_DATA;
+
+  a_in_first_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid |-> (in_open != lane_sb[SB_FIRST]))
+  else $error("TEST FAILED: lane input first/last pairing broken (%m)");
+
+  a_out_first_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) pil_valid |-> (out_open != pil_sb[SB_FIRST]))
+  else $error("TEST FAILED: mdt_pil output first/last pairing broken (%m)");
+
+  a_out_job_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pil_valid && !pil_sb[SB_FIRST]) |-> (pil_sb[8:2] == out_sb_job[8:2]))
+  else $error("TEST FAILED: mdt_pil side-band changed inside a job (%m)");
+
+  a_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) out_end |-> length_ok)
+  else $error("TEST FAILED: mdt_pil job length changed (%m)");
+
+  a_info_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pil_info_valid |-> info_ok)
+  else $error("TEST FAILED: pil_info without a finished data job (%m)");
+
+  a_info_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) out_data_end |-> pending_info == 0)
+  else $error("TEST FAILED: pil_info missing before the next data job ended (%m)");
+
+  always_comb begin
+    length_ok = in_lengths.size() > 0 && in_lengths[0] == out_count + 1;
+    info_ok   = pending_info > 0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open      <= 1'b0;
+      out_open     <= 1'b0;
+      in_count     <= 0;
+      out_count    <= 0;
+      pending_info <= 0;
+      in_sb_job    <= '0;
+      out_sb_job   <= '0;
+      in_lengths.delete();
+    end else begin
+      if (lane_valid) begin
+        in_open  <= !in_end;
+        in_count <= in_end ? 0 : (in_start ? 1 : in_count + 1);
+        if (in_start) in_sb_job <= lane_sb;
+        if (in_end) in_lengths.push_back(in_start ? 1 : in_count + 1);
+      end
+      if (pil_valid) begin
+        out_open  <= !out_end;
+        out_count <= out_end ? 0 : (out_start ? 1 : out_count + 1);
+        if (out_start) out_sb_job <= pil_sb;
+        if (out_end && in_lengths.size() > 0) in_lengths.pop_front();
+      end
+      pending_info <= pending_info + (out_data_end ? 1 : 0) - (pil_info_valid ? 1 : 0);
+    end
+  end
+
+endmodule
+
+bind mdt_pil mdt_pil_chk u_mdt_pil_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .lane_valid    (lane_valid),
+    .lane_sb       (lane_sb),
+    .pil_valid     (pil_valid),
+    .pil_sb        (pil_sb),
+    .pil_info_valid(pil_info_valid)
+);

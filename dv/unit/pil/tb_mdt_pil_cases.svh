@@ -1,0 +1,313 @@
+// ============================================================================
+// tb_mdt_pil_cases.svh : mdt_pil test cases
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Random descent: every bin tests one (h, D) pair of the chain
+// ----------------------------------------------------------------------------
+function automatic void make_descent(input int n, input int d0);
+  int d;
+  d = d0;
+  hq.delete();
+  for (int b = 0; b < n; b++) begin
+    int r, h;
+    r = $urandom_range(99);
+    if (d <= 2) h = 0;
+    else if (r < 5) h = 0;
+    else if (r < 50) h = 1 + $urandom_range((d - 3 < 15) ? d - 3 : 15);
+    else if (r < 75) h = 1 + $urandom_range((d / 16 > 1) ? d / 16 - 1 : 0);
+    else if (r < 90) h = 1 + $urandom_range((d / 4 > 1) ? d / 4 - 1 : 0);
+    else if (r < 97) h = 1 + $urandom_range(d - 3);
+    else h = d - 1 - $urandom_range(2);
+    hq.push_back(h);
+    d -= h;
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Cases
+// ----------------------------------------------------------------------------
+task automatic case_sweep();
+  real model_worst;
+  int  early;
+  int  shots;
+  watchdog = 8000000;
+  set_slot(0, MDT_SIZE_256, 1'b1, 4095);
+
+  // D - h = 1 for every h at the largest shot count, one pair per channel
+  for (int h = 1; h <= 4094; h++) begin
+    hq.delete();
+    hq.push_back(h);
+    for (int b = 1; b < 256; b++) hq.push_back(0);
+    send_channel(hq, 0, h % 16, 4095 - (h + 1));
+  end
+  $display("pil: D - h = 1 sweep done, worst error so far %f LSB", worst_error);
+
+  // descents at the largest and at random shot counts
+  for (int k = 0; k < 16000; k++) begin
+    shots = (k < 8000) ? 4095 : 1 + $urandom_range(4094);
+    set_slot(k % 2, MDT_SIZE_256, 1'b1, shots);
+    early = (k % 4 == 0) ? $urandom_range(shots - 1) : 0;
+    make_descent(256, shots - early);
+    send_channel(hq, k % 2, k % 16, early);
+  end
+  $display("pil: descents done, worst error so far %f LSB", worst_error);
+
+  // the model alone over every h and e with h + e <= 4,095 at S = 4,095
+  model_worst = 0.0;
+  for (int h = 1; h < 4095; h++)
+    for (int e = 1; h + e <= 4095; e++) begin
+      longint c;
+      real err;
+      c = coates_model(h, e, 4095);
+      if (c > 65535) c = 65535;
+      err = real'(c) - coates_float(h, h + e, 4095);
+      if (err < 0.0) err = -err;
+      if (err > model_worst) model_worst = err;
+    end
+  $display("pil: model over every pair at S = 4095, worst error %f LSB", model_worst);
+  if (model_worst > ERROR_LIMIT) fail("model arithmetic exceeds the error limit");
+endtask
+
+task automatic case_dr8();
+  set_slot(0, MDT_SIZE_256, 1'b1, 620);
+  hq.delete();
+  hq.push_back(619);
+  for (int b = 1; b < 256; b++) hq.push_back(0);
+  send_channel(hq, 0, 3, 0);
+  // the same pair after empty bins, with gaps
+  gap_percent = 30;
+  hq.delete();
+  for (int b = 0; b < 256; b++) hq.push_back(0);
+  hq[30] = 619;
+  send_channel(hq, 0, 4, 0);
+  if (m_out[30] < 63781 || m_out[30] > 63785) fail($sformatf("model gives %0d", m_out[30]));
+endtask
+
+task automatic case_clamp();
+  // high ambient uses up the shots in mid-channel
+  set_slot(0, MDT_SIZE_512, 1'b1, 400);
+  make_ambient(512, 400, 10, 30, 1'b1);
+  send_channel(hq, 0, 1, 10);
+  if (!m_info[MDT_PINFO_CLAMP]) fail("ambient stimulus did not clamp");
+
+  // clamp on bin 0
+  set_slot(1, MDT_SIZE_256, 1'b1, 300);
+  hq.delete();
+  for (int b = 0; b < 256; b++) hq.push_back(b % 5);
+  hq[0] = 250;
+  send_channel(hq, 1, 2, 50);
+
+  // clamp on the last bin, so no dead bin follows
+  set_slot(0, MDT_SIZE_256, 1'b1, 1000);
+  hq.delete();
+  for (int b = 0; b < 255; b++) hq.push_back(3);
+  hq.push_back(1000 - 3 * 255);
+  send_channel(hq, 0, 5, 0);
+  if (m_info[MDT_PINFO_DEAD] || !m_info[MDT_PINFO_CLAMP]) fail("last-bin clamp stimulus");
+
+  // more counts than armed shots (inconsistent input) also clamps
+  set_slot(1, MDT_SIZE_1024, 1'b1, 100);
+  hq.delete();
+  for (int b = 0; b < 1024; b++) hq.push_back(0);
+  hq[700] = 150;
+  hq[701] = 7;
+  send_channel(hq, 1, 6, 0);
+
+  // clamp on the last bin of a segment, then dead segments
+  set_slot(0, MDT_SIZE_2048, 1'b1, 2000);
+  hq.delete();
+  for (int b = 0; b < 2048; b++) hq.push_back(b % 2);
+  hq[1023] = 2000 - 512;
+  send_channel(hq, 0, 7, 0);
+endtask
+
+task automatic case_dead();
+  // every shot early: D = 0 from bin 0, dead without clamp
+  set_slot(0, MDT_SIZE_256, 1'b1, 500);
+  hq.delete();
+  for (int b = 0; b < 256; b++) hq.push_back(0);
+  send_channel(hq, 0, 8, 500);
+  if (m_info[MDT_PINFO_CLAMP] || !m_info[MDT_PINFO_DEAD] || !m_info[MDT_PINFO_NOBG])
+    fail("all-early stimulus");
+
+  // more early shots than shots
+  set_slot(1, MDT_SIZE_512, 1'b1, 20);
+  hq.delete();
+  for (int b = 0; b < 512; b++) hq.push_back(0);
+  send_channel(hq, 1, 9, 4000);
+
+  // a live channel follows a dead one directly
+  set_slot(0, MDT_SIZE_256, 1'b1, 3000);
+  make_ambient(256, 3000, 100, 5, 1'b1);
+  send_channel(hq, 0, 10, 100);
+
+  // dead in the middle of the sweep of sizes
+  for (int size = 0; size < 4; size++) begin
+    int n;
+    n = 256 << size;
+    set_slot(size % 2, size, 1'b1, 1500);
+    make_ambient(n, 1500, 0, 4, 1'b1);
+    hq[n/3] = 1500;
+    send_channel(hq, size % 2, size, 0);
+  end
+endtask
+
+task automatic case_bg();
+  gap_percent = 20;
+  for (int k = 0; k < 64; k++) begin
+    int size, n, shots;
+    bit fp;
+    size = k % 4;
+    n = 256 << size;
+    fp = (k % 3) != 0;
+    shots = fp ? 3000 + $urandom_range(1095) : 100 + $urandom_range(3000);
+    set_slot(k % 2, size, fp, shots);
+    make_ambient(n, shots, fp ? $urandom_range(50) : 0, fp ? 1 : $urandom_range(40), fp);
+    add_returns(n, k % 8, fp ? 4 + $urandom_range(8) : 50 + $urandom_range(400));
+    send_channel(hq, k % 2, k % 16, 0);
+  end
+endtask
+
+task automatic case_nobg();
+  // clamp in segment 0 excludes every segment
+  set_slot(0, MDT_SIZE_256, 1'b1, 200);
+  hq.delete();
+  for (int b = 0; b < 256; b++) hq.push_back(0);
+  hq[5] = 200;
+  send_channel(hq, 0, 11, 0);
+  if (!m_info[MDT_PINFO_NOBG]) fail("nobg stimulus");
+  // one clean segment left: m = 1
+  set_slot(1, MDT_SIZE_512, 1'b1, 300);
+  hq.delete();
+  for (int b = 0; b < 512; b++) hq.push_back(b < 32 ? 1 : 0);
+  hq[40] = 268;
+  send_channel(hq, 1, 12, 0);
+  // two clean segments: the lower one is the median
+  set_slot(0, MDT_SIZE_256, 1'b1, 500);
+  hq.delete();
+  for (int b = 0; b < 256; b++) hq.push_back(b < 16 ? 2 : b < 32 ? 1 : 0);
+  hq[33] = 500 - 48;
+  send_channel(hq, 0, 13, 0);
+endtask
+
+task automatic case_hsat();
+  set_slot(0, MDT_SIZE_256, 1'b0, 400);
+  hq.delete();
+  for (int b = 0; b < 256; b++) hq.push_back($urandom_range(100));
+  hq[77] = 4095;
+  send_channel(hq, 0, 14, 0);
+  if (!m_info[MDT_PINFO_HSAT]) fail("hsat stimulus");
+  hq[77] = 4094;
+  send_channel(hq, 0, 15, 0);
+  // FIRST_PHOTON: 4,095 in bin 0 with every shot armed clamps there
+  set_slot(1, MDT_SIZE_256, 1'b1, 4095);
+  hq.delete();
+  for (int b = 0; b < 256; b++) hq.push_back(0);
+  hq[0] = 4095;
+  send_channel(hq, 1, 0, 0);
+endtask
+
+task automatic case_multi();
+  gap_percent = 10;
+  for (int k = 0; k < 24; k++) begin
+    int size, n;
+    size = k % 4;
+    n = 256 << size;
+    set_slot(k % 2, size, 1'b0, 1 + $urandom_range(4094));
+    hq.delete();
+    for (int b = 0; b < n; b++)
+    hq.push_back((k % 3 == 0) ? $urandom_range(4095) : $urandom_range(20));
+    send_channel(hq, k % 2, k % 16, $urandom_range(4095));
+  end
+endtask
+
+task automatic case_pass();
+  gap_percent = 30;
+  set_slot(0, MDT_SIZE_256, 1'b1, 2000);
+  set_slot(1, MDT_SIZE_256, 1'b1, 2000);
+  send_pass(MDT_JOB_TPL, 256, 1);
+  make_ambient(256, 2000, 0, 3, 1'b1);
+  send_channel(hq, 0, 1, 0);
+  in_asat = 1'b1;
+  make_ambient(256, 2000, 5, 3, 1'b1);
+  send_channel(hq, 0, 3, 5);
+  send_pass(MDT_JOB_FLUSH, 2 * 255 + 16, 0);
+  send_pass(MDT_JOB_TPL, 256, 1);
+  in_asat = 1'b0;
+  send_pass(MDT_JOB_FLUSH, 2 * 255 + 16, 1);
+  // template job of a larger frame: template then zeros
+  set_slot(0, MDT_SIZE_1024, 1'b0, 100);
+  send_pass(MDT_JOB_TPL, 1024, 0);
+  make_ambient(1024, 100, 0, 7, 1'b0);
+  send_channel(hq, 0, 2, 0);
+  send_pass(MDT_JOB_FLUSH, 2 * 1023 + 16, 0);
+endtask
+
+task automatic case_b2b();
+  for (int pass = 0; pass < 2; pass++) begin
+    gap_percent = pass ? 15 : 0;
+    for (int frame = 0; frame < 6; frame++) begin
+      int slot, size, n, shots;
+      bit fp;
+      slot = frame % 2;
+      size = $urandom_range(3);
+      n = 256 << size;
+      fp = $urandom_range(1);
+      shots = 50 + $urandom_range(4045);
+      set_slot(slot, size, fp, shots);
+      if (frame % 3 == 2) send_pass(MDT_JOB_TPL, n, slot);
+      for (int c = 0; c < 8; c++) begin
+        int early;
+        early = fp ? $urandom_range(shots / 4) : $urandom_range(4095);
+        make_ambient(n, shots, early, fp ? $urandom_range(3) : $urandom_range(30), fp);
+        add_returns(n, $urandom_range(7), fp ? 10 : 300);
+        send_channel(hq, slot, 2 * c + (frame % 2), early);
+      end
+      send_pass(MDT_JOB_FLUSH, 2 * (n - 1) + 16, slot);
+    end
+  end
+endtask
+
+task automatic case_reset();
+  set_slot(0, MDT_SIZE_256, 1'b1, 1000);
+  make_ambient(256, 1000, 0, 8, 1'b1);
+  fork
+    send_channel(hq, 0, 1, 0);
+    begin
+      repeat (100) @(posedge clk);
+      rst_n <= 1'b0;
+    end
+  join
+  repeat (3) @(posedge clk);
+  exp_out.delete();
+  exp_info.delete();
+  rst_n <= 1'b1;
+  repeat (40) @(posedge clk);
+  if (exp_out.size() != 0) fail("output during or after reset");
+  // an access in the first cycle after reset
+  rst_n <= 1'b0;
+  repeat (2) @(posedge clk);
+  rst_n <= 1'b1;
+  make_ambient(256, 1000, 20, 8, 1'b1);
+  send_channel(hq, 0, 2, 20);
+  make_ambient(256, 1000, 0, 2, 1'b1);
+  send_channel(hq, 0, 3, 0);
+endtask
+
+task automatic run_case(input string name);
+  case (name)
+    "sweep": case_sweep();
+    "dr8": case_dr8();
+    "clamp": case_clamp();
+    "dead": case_dead();
+    "bg": case_bg();
+    "nobg": case_nobg();
+    "hsat": case_hsat();
+    "multi": case_multi();
+    "pass": case_pass();
+    "b2b": case_b2b();
+    "reset": case_reset();
+    default: fail($sformatf("unknown case %s", name));
+  endcase
+endtask

@@ -1,0 +1,409 @@
+// ============================================================================
+// mdt_pil.v : Coates pile-up correction with background summary
+// ============================================================================
+
+module mdt_pil (
+    clk,
+    rst_n,
+    lane_valid,
+    lane_data,
+    lane_sb,
+    lane_early,
+    sch_snap,
+    pil_valid,
+    pil_data,
+    pil_sb,
+    pil_info_valid,
+    pil_info
+);
+
+  `include "mdt_defs.vh"
+
+  localparam D_W = 14;
+  localparam RECIP_W = 21;
+  localparam RSTEP_W = 13;
+  localparam RW_W = 25;
+  localparam Z_W = 36;
+  localparam Z_FRAC = 24;
+  localparam LOG_W = 22;
+  localparam LSTEP_W = 15;
+  localparam LFRAC_W = 14;
+  localparam LN2_W = 25;
+  localparam LNV_W = 26;
+  localparam OUT_SHIFT = 18;
+  localparam OUT_MAX = 16'hFFFF;
+
+  // carried fields, stages 2 to 15
+  localparam C_SB_LSB = 0;
+  localparam C_RAW_LSB = C_SB_LSB + MDT_SB_W;
+  localparam C_DATA = C_RAW_LSB + MDT_PIL_W;
+  localparam C_MODE_FP = C_DATA + 1;
+  localparam C_CLAMP = C_MODE_FP + 1;
+  localparam C_DEAD = C_CLAMP + 1;
+  localparam C_HSAT = C_DEAD + 1;
+  localparam C_DSEG_LSB = C_HSAT + 1;
+  localparam C_W = C_DSEG_LSB + MDT_SHOTS_W;
+  localparam C_FIRST_STAGE = 2;
+  localparam C_LAST_STAGE = 15;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lane_valid;
+  input wire [MDT_PIL_W-1:0] lane_data;
+  input wire [MDT_SB_W-1:0] lane_sb;
+  input wire [MDT_CNT_W-1:0] lane_early;
+  input wire [2*MDT_SNAP_W-1:0] sch_snap;
+  output reg pil_valid;
+  output reg [MDT_PIL_W-1:0] pil_data;
+  output reg [MDT_SB_W-1:0] pil_sb;
+  output wire pil_info_valid;
+  output wire [MDT_PINFO_W-1:0] pil_info;
+
+  integer stage;
+
+  // --------------------------------------------------------------------------
+  // Leading-one position
+  // --------------------------------------------------------------------------
+  function [5:0] msb_index;
+    input [Z_W-1:0] value;
+    integer b;
+    begin
+      msb_index = 6'd0;
+      for (b = 0; b < Z_W; b = b + 1) if (value[b]) msb_index = b[5:0];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stage 1: input register
+  // --------------------------------------------------------------------------
+  reg                 pil_valid_s1;
+  reg [MDT_PIL_W-1:0] pil_raw_s1;
+  reg [ MDT_SB_W-1:0] pil_sb_s1;
+  reg [MDT_CNT_W-1:0] pil_early_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pil_valid_s1 <= 1'b0;
+    else pil_valid_s1 <= lane_valid;
+  end
+
+  always @(posedge clk) begin
+    pil_raw_s1   <= lane_data;
+    pil_sb_s1    <= lane_sb;
+    pil_early_s1 <= lane_early;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: armed shots, clamp and dead bins
+  // --------------------------------------------------------------------------
+  wire [MDT_SNAP_W-1:0] pil_cfg_s1 = pil_sb_s1[MDT_SB_SNAP] ?
+      sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] : sch_snap[MDT_SNAP_W-1:0];
+  wire [MDT_SHOTS_W-1:0] pil_shots_s1 = pil_cfg_s1[MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W];
+  wire pil_mode_first_s1 = pil_cfg_s1[MDT_CFG_MODE_LSB+MDT_MODE_FIRST];
+  wire pil_is_data_s1 = pil_sb_s1[MDT_SB_JOB_LSB+:2] == MDT_JOB_DATA;
+  wire pil_job_first_s1 = pil_sb_s1[MDT_SB_FIRST];
+  wire pil_fp_s1 = pil_is_data_s1 && pil_mode_first_s1;
+  wire [MDT_CNT_W-1:0] pil_h_s1 = pil_raw_s1[MDT_CNT_W-1:0];
+
+  reg signed [D_W-1:0] pil_d_run;
+  reg pil_dead_run;
+
+  wire signed [D_W-1:0] pil_d_cur_s1 = pil_job_first_s1 ? $signed(
+      {2'b00, pil_shots_s1}
+  ) - $signed(
+      {2'b00, pil_early_s1}
+  ) : pil_d_run;
+  wire signed [D_W-1:0] pil_e_s1 = pil_d_cur_s1 - $signed({2'b00, pil_h_s1});
+  wire pil_dead_before_s1 = !pil_job_first_s1 && pil_dead_run;
+  wire pil_h_zero_s1 = pil_h_s1 == {MDT_CNT_W{1'b0}};
+  wire pil_clamp_s1 = pil_fp_s1 && !pil_dead_before_s1 && !pil_h_zero_s1 && (pil_e_s1 <= 0);
+  wire pil_dead_s1 = pil_fp_s1 && (pil_dead_before_s1 || (pil_h_zero_s1 && (pil_d_cur_s1 <= 0)));
+  wire pil_live_s1 = pil_fp_s1 && !pil_clamp_s1 && !pil_dead_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pil_d_run    <= {D_W{1'b0}};
+      pil_dead_run <= 1'b0;
+    end else if (pil_valid_s1 && pil_fp_s1) begin
+      if (pil_live_s1) pil_d_run <= pil_e_s1;
+      pil_dead_run <= pil_dead_s1 || pil_clamp_s1;
+    end
+  end
+
+  reg [C_W-1:0] pil_carry[C_FIRST_STAGE:C_LAST_STAGE];
+  reg [C_LAST_STAGE:C_FIRST_STAGE] pil_valid_pipe;
+  reg [MDT_CNT_W-1:0] pil_h_s2;
+  reg [MDT_CNT_W-1:0] pil_e_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pil_valid_pipe <= {(C_LAST_STAGE - C_FIRST_STAGE + 1) {1'b0}};
+    else pil_valid_pipe <= {pil_valid_pipe[C_LAST_STAGE-1:C_FIRST_STAGE], pil_valid_s1};
+  end
+
+  always @(posedge clk) begin
+    pil_carry[C_FIRST_STAGE][C_SB_LSB+:MDT_SB_W] <= pil_sb_s1;
+    pil_carry[C_FIRST_STAGE][C_RAW_LSB+:MDT_PIL_W] <= pil_raw_s1;
+    pil_carry[C_FIRST_STAGE][C_DATA] <= pil_is_data_s1;
+    pil_carry[C_FIRST_STAGE][C_MODE_FP] <= pil_mode_first_s1;
+    pil_carry[C_FIRST_STAGE][C_CLAMP] <= pil_clamp_s1;
+    pil_carry[C_FIRST_STAGE][C_DEAD] <= pil_dead_s1;
+    pil_carry[C_FIRST_STAGE][C_HSAT] <= pil_is_data_s1 && (pil_h_s1 == MDT_CNT_MAX);
+    pil_carry[C_FIRST_STAGE][C_DSEG_LSB+:MDT_SHOTS_W] <= !pil_mode_first_s1 ? pil_shots_s1 :
+        pil_live_s1 ? pil_e_s1[MDT_SHOTS_W-1:0] : {MDT_SHOTS_W{1'b0}};
+    for (stage = C_FIRST_STAGE + 1; stage <= C_LAST_STAGE; stage = stage + 1)
+    pil_carry[stage] <= pil_carry[stage-1];
+
+    // dead and clamp bins run the datapath on e = 1 to keep it defined
+    pil_h_s2 <= pil_live_s1 ? pil_h_s1 : {MDT_CNT_W{1'b0}};
+    pil_e_s2 <= pil_live_s1 ? pil_e_s1[MDT_CNT_W-1:0] : {{(MDT_CNT_W - 1) {1'b0}}, 1'b1};
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: normalize e
+  // --------------------------------------------------------------------------
+  wire [5:0] pil_emsb_s2 = msb_index({{(Z_W - MDT_CNT_W) {1'b0}}, pil_e_s2});
+  wire [3:0] pil_ke_s2 = pil_emsb_s2[3:0];
+  wire [MDT_CNT_W-1:0] pil_me_s2 = pil_e_s2 << (4'd11 - pil_ke_s2);
+
+  reg [MDT_CNT_W-1:0] pil_h_s3;
+  reg [3:0] pil_ke_s3;
+  reg [6:0] pil_ridx_s3;
+  reg [3:0] pil_rfrac_s3;
+
+  always @(posedge clk) begin
+    pil_h_s3     <= pil_h_s2;
+    pil_ke_s3    <= pil_ke_s2;
+    pil_ridx_s3  <= pil_me_s2[10:4];
+    pil_rfrac_s3 <= pil_me_s2[3:0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 4: reciprocal table
+  // --------------------------------------------------------------------------
+  wire [RECIP_W-1:0] pil_recip_value;
+  wire [RSTEP_W-1:0] pil_recip_step;
+  wire [LOG_W-1:0] pil_log_value;
+  wire [LSTEP_W-1:0] pil_log_step;
+  wire [LN2_W-1:0] pil_ln2_value;
+  reg [6:0] pil_lidx_s9;
+  reg [3:0] pil_kz_s9;
+
+  mdt_pil_tab u_tab (
+      .pil_recip_index(pil_ridx_s3),
+      .pil_recip_value(pil_recip_value),
+      .pil_recip_step (pil_recip_step),
+      .pil_log_index  (pil_lidx_s9),
+      .pil_log_value  (pil_log_value),
+      .pil_log_step   (pil_log_step),
+      .pil_ln2_index  (pil_kz_s9),
+      .pil_ln2_value  (pil_ln2_value)
+  );
+
+  reg [MDT_CNT_W-1:0] pil_h_s4;
+  reg [3:0] pil_ke_s4;
+  reg [RECIP_W-1:0] pil_rval_s4;
+  reg [RSTEP_W-1:0] pil_rstep_s4;
+  reg [3:0] pil_rfrac_s4;
+
+  always @(posedge clk) begin
+    pil_h_s4     <= pil_h_s3;
+    pil_ke_s4    <= pil_ke_s3;
+    pil_rval_s4  <= pil_recip_value;
+    pil_rstep_s4 <= pil_recip_step;
+    pil_rfrac_s4 <= pil_rfrac_s3;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 5: reciprocal interpolation
+  // --------------------------------------------------------------------------
+  wire [RW_W-1:0] pil_rw_s4 = {pil_rval_s4, 4'b0000} - pil_rstep_s4 * pil_rfrac_s4;
+
+  reg [MDT_CNT_W-1:0] pil_h_s5;
+  reg [RW_W-1:0] pil_rw_s5;
+  reg [3:0] pil_ke_s5;
+  reg [3:0] pil_ke_s6;
+  reg [3:0] pil_ke_s7;
+
+  always @(posedge clk) begin
+    pil_h_s5  <= pil_h_s4;
+    pil_rw_s5 <= pil_rw_s4;
+    pil_ke_s5 <= pil_ke_s4;
+    pil_ke_s6 <= pil_ke_s5;
+    pil_ke_s7 <= pil_ke_s6;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stages 6 and 7: ratio y = h / e
+  // --------------------------------------------------------------------------
+  wire signed [MDT_CNT_W+RW_W+1:0] pil_ratio_s7;
+
+  mdt_mul2 #(
+      .A_W(MDT_CNT_W + 1),
+      .B_W(RW_W + 1)
+  ) u_mul_ratio (
+      .clk   (clk),
+      .mul_en(1'b1),
+      .mul_a ({1'b0, pil_h_s5}),
+      .mul_b ({1'b0, pil_rw_s5}),
+      .mul_p (pil_ratio_s7)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage 8: z = 1 + y in U12.24
+  // --------------------------------------------------------------------------
+  wire [Z_W-1:0] pil_y_s7 = pil_ratio_s7[Z_W-1:0] >> pil_ke_s7;
+
+  reg  [Z_W-1:0] pil_z_s8;
+
+  always @(posedge clk) pil_z_s8 <= pil_y_s7 + ({{(Z_W - 1) {1'b0}}, 1'b1} << Z_FRAC);
+
+  // --------------------------------------------------------------------------
+  // Stage 9: normalize z
+  // --------------------------------------------------------------------------
+  wire [5:0] pil_zmsb_s8 = msb_index(pil_z_s8);
+  wire [5:0] pil_zexp_s8 = pil_zmsb_s8 - Z_FRAC[5:0];
+  wire [3:0] pil_kz_s8 = pil_zexp_s8[3:0];
+  wire [Z_W-1:0] pil_zn_s8 = pil_z_s8 << (4'd11 - pil_kz_s8);
+
+  reg [LFRAC_W-1:0] pil_lfrac_s9;
+
+  always @(posedge clk) begin
+    pil_kz_s9    <= pil_kz_s8;
+    pil_lidx_s9  <= pil_zn_s8[Z_W-2-:7];
+    pil_lfrac_s9 <= pil_zn_s8[Z_W-9-:LFRAC_W];
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 10: logarithm table
+  // --------------------------------------------------------------------------
+  reg [  LOG_W-1:0] pil_lval_s10;
+  reg [LSTEP_W-1:0] pil_lstep_s10;
+  reg [LFRAC_W-1:0] pil_lfrac_s10;
+  reg [  LN2_W-1:0] pil_oct_s10;
+  reg [  LOG_W-1:0] pil_lval_s11;
+  reg [  LN2_W-1:0] pil_oct_s11;
+  reg [  LOG_W-1:0] pil_lval_s12;
+  reg [  LN2_W-1:0] pil_oct_s12;
+
+  always @(posedge clk) begin
+    pil_lval_s10  <= pil_log_value;
+    pil_lstep_s10 <= pil_log_step;
+    pil_lfrac_s10 <= pil_lfrac_s9;
+    pil_oct_s10   <= pil_ln2_value;
+    pil_lval_s11  <= pil_lval_s10;
+    pil_oct_s11   <= pil_oct_s10;
+    pil_lval_s12  <= pil_lval_s11;
+    pil_oct_s12   <= pil_oct_s11;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stages 11 and 12: logarithm interpolation
+  // --------------------------------------------------------------------------
+  wire signed [LSTEP_W+LFRAC_W+1:0] pil_lprod_s12;
+
+  mdt_mul2 #(
+      .A_W(LSTEP_W + 1),
+      .B_W(LFRAC_W + 1)
+  ) u_mul_log (
+      .clk   (clk),
+      .mul_en(1'b1),
+      .mul_a ({1'b0, pil_lstep_s10}),
+      .mul_b ({1'b0, pil_lfrac_s10}),
+      .mul_p (pil_lprod_s12)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage 13: ln(1 + y) in 2^-22 units
+  // --------------------------------------------------------------------------
+  wire [LSTEP_W-1:0] pil_linterp_s12 = pil_lprod_s12[LSTEP_W+LFRAC_W-1:LFRAC_W];
+
+  reg  [  LNV_W-1:0] pil_lnv_s13;
+
+  always @(posedge clk)
+    pil_lnv_s13 <= {1'b0, pil_oct_s12} + {{(LNV_W - LOG_W) {1'b0}}, pil_lval_s12} +
+        {{(LNV_W - LSTEP_W) {1'b0}}, pil_linterp_s12};
+
+  // --------------------------------------------------------------------------
+  // Stages 14 and 15: scale by the shot count
+  // --------------------------------------------------------------------------
+  wire [C_W-1:0] pil_carry_s13 = pil_carry[13];
+  wire [MDT_SNAP_W-1:0] pil_cfg_s13 = pil_carry_s13[C_SB_LSB+MDT_SB_SNAP] ?
+      sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] : sch_snap[MDT_SNAP_W-1:0];
+  wire signed [MDT_SHOTS_W+LNV_W+1:0] pil_cprod_s15;
+
+  mdt_mul2 #(
+      .A_W(MDT_SHOTS_W + 1),
+      .B_W(LNV_W + 1)
+  ) u_mul_shots (
+      .clk   (clk),
+      .mul_en(1'b1),
+      .mul_a ({1'b0, pil_cfg_s13[MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W]}),
+      .mul_b ({1'b0, pil_lnv_s13}),
+      .mul_p (pil_cprod_s15)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage 16: round, saturate and select
+  // --------------------------------------------------------------------------
+  wire [C_W-1:0] pil_carry_s15 = pil_carry[15];
+  wire [MDT_SHOTS_W+LNV_W-1:0] pil_csum_s15 =
+      pil_cprod_s15[MDT_SHOTS_W+LNV_W-1:0] + (1 << (OUT_SHIFT - 1));
+  wire [MDT_SHOTS_W+LNV_W-OUT_SHIFT-1:0] pil_cround_s15 =
+      pil_csum_s15[MDT_SHOTS_W+LNV_W-1:OUT_SHIFT];
+  wire pil_csat_s15 = |pil_cround_s15[MDT_SHOTS_W+LNV_W-OUT_SHIFT-1:MDT_PIL_W];
+  wire [MDT_PIL_W-1:0] pil_raw_s15 = pil_carry_s15[C_RAW_LSB+:MDT_PIL_W];
+  wire pil_fp_s15 = pil_carry_s15[C_DATA] && pil_carry_s15[C_MODE_FP];
+  wire pil_live_s15 = pil_fp_s15 && !pil_carry_s15[C_CLAMP] && !pil_carry_s15[C_DEAD];
+
+  reg [MDT_PIL_W-1:0] pil_out_s15;
+  reg [MDT_SB_W-1:0] pil_sb_out_s15;
+
+  always @(*) begin
+    if (!pil_carry_s15[C_DATA]) pil_out_s15 = pil_raw_s15;
+    else if (!pil_carry_s15[C_MODE_FP]) pil_out_s15 = {pil_raw_s15[MDT_CNT_W-1:0], 4'b0000};
+    else if (pil_carry_s15[C_CLAMP]) pil_out_s15 = OUT_MAX;
+    else if (pil_carry_s15[C_DEAD]) pil_out_s15 = {MDT_PIL_W{1'b0}};
+    else if (pil_csat_s15) pil_out_s15 = OUT_MAX;
+    else pil_out_s15 = pil_cround_s15[MDT_PIL_W-1:0];
+
+    pil_sb_out_s15 = pil_carry_s15[C_SB_LSB+:MDT_SB_W];
+    if (pil_live_s15 && pil_csat_s15) pil_sb_out_s15[MDT_SB_ASAT] = 1'b1;
+  end
+
+  reg pil_clamp_s16;
+  reg pil_dead_s16;
+  reg pil_hsat_s16;
+  reg [MDT_SHOTS_W-1:0] pil_dseg_s16;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pil_valid <= 1'b0;
+    else pil_valid <= pil_valid_pipe[C_LAST_STAGE];
+  end
+
+  always @(posedge clk) begin
+    pil_data <= pil_out_s15;
+    pil_sb <= pil_sb_out_s15;
+    pil_clamp_s16 <= pil_carry_s15[C_CLAMP];
+    pil_dead_s16 <= pil_carry_s15[C_DEAD];
+    pil_hsat_s16 <= pil_carry_s15[C_HSAT];
+    pil_dseg_s16 <= pil_carry_s15[C_DSEG_LSB+:MDT_SHOTS_W];
+  end
+
+  // --------------------------------------------------------------------------
+  // Background and channel summary
+  // --------------------------------------------------------------------------
+  mdt_pil_bg u_bg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pil_valid     (pil_valid),
+      .pil_data      (pil_data),
+      .pil_sb        (pil_sb),
+      .pil_clamp     (pil_clamp_s16),
+      .pil_dead      (pil_dead_s16),
+      .pil_hsat      (pil_hsat_s16),
+      .pil_dseg      (pil_dseg_s16),
+      .sch_snap      (sch_snap),
+      .pil_info_valid(pil_info_valid),
+      .pil_info      (pil_info)
+  );
+
+endmodule
