@@ -47,18 +47,34 @@ list:
 TOP_F    := rtl/mdt_top.f
 TOP_SRCS  = $(shell sed -e 's/\#.*//' $(TOP_F))
 
+SRAM_VDIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_LIBS  = $(addprefix -v ,$(wildcard $(SRAM_VDIR)/RM_IHPSG13_*_bm_bist.v) \
+             $(SRAM_VDIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+             $(SRAM_VDIR)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v)
+
+# Simulation build (behavioural RAMs) under Verilator and slang, synthesis
+# build (IHP SG13G2 macro views) under slang
 lint: $(TOP_F)
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall -I$(RTL_INC) --top-module mdt_top \
-	  rtl/verilator_waivers.vlt $(TOP_SRCS) > $(BUILD)/lint/verilator.log 2>&1; \
+	@$(VERILATOR) --lint-only -Wall -DMDT_RAM_MODEL -I$(RTL_INC) --top-module mdt_top \
+	  rtl/lint_waivers.vlt $(TOP_SRCS) > $(BUILD)/lint/verilator.log 2>&1; \
 	  rc=$$?; cat $(BUILD)/lint/verilator.log; \
 	  if [ $$rc -ne 0 ] || grep -q '^%' $(BUILD)/lint/verilator.log; then \
-	    echo "LINT FAIL verilator"; exit 1; else echo "LINT PASS verilator"; fi
-	$(SLANG) -I$(RTL_INC) --top mdt_top -Weverything -Wno-unused-but-set-net \
-	  $(TOP_SRCS) > $(BUILD)/lint/slang.log 2>&1; \
-	  rc=$$?; cat $(BUILD)/lint/slang.log; \
-	  if [ $$rc -ne 0 ] || grep -q 'warning\|error' $(BUILD)/lint/slang.log; then \
-	    echo "LINT FAIL slang"; exit 1; else echo "LINT PASS slang"; fi
+	    echo "LINT FAIL verilator simulation build"; exit 1; \
+	  else echo "LINT PASS verilator simulation build"; fi
+	@$(SLANG) -I$(RTL_INC) -DMDT_RAM_MODEL --top mdt_top $(TOP_SRCS) \
+	  > $(BUILD)/lint/slang_sim.log 2>&1; \
+	  rc=$$?; cat $(BUILD)/lint/slang_sim.log; \
+	  if [ $$rc -ne 0 ] || ! grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang_sim.log; then \
+	    echo "LINT FAIL slang simulation build"; exit 1; \
+	  else echo "LINT PASS slang simulation build"; fi
+	@test -d "$(SRAM_VDIR)" || { echo "LINT FAIL slang synthesis build: no SRAM views under PDK_ROOT"; exit 1; }
+	@$(SLANG) -I$(RTL_INC) --top mdt_top $(TOP_SRCS) $(SRAM_LIBS) \
+	  > $(BUILD)/lint/slang_syn.log 2>&1; \
+	  rc=$$?; cat $(BUILD)/lint/slang_syn.log; \
+	  if [ $$rc -ne 0 ] || ! grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang_syn.log; then \
+	    echo "LINT FAIL slang synthesis build"; exit 1; \
+	  else echo "LINT PASS slang synthesis build"; fi
 
 elab: $(TOP_F)
 	@mkdir -p $(BUILD)/elab

@@ -110,7 +110,6 @@ module mdt_top (
   wire reg_cfg_lock;
   wire reg_run;
   wire reg_stop;
-  wire reg_clr_stat;
   wire reg_tpl_load;
   wire reg_tpl_valid;
   wire [MDT_TPL_W-1:0] reg_tpl_rd_data;
@@ -213,7 +212,7 @@ module mdt_top (
       .reg_cfg_lock    (reg_cfg_lock),
       .reg_run         (reg_run),
       .reg_stop        (reg_stop),
-      .reg_clr_stat    (reg_clr_stat),
+      .reg_clr_stat    (),
       .reg_tpl_load    (reg_tpl_load),
       .reg_tpl_valid   (reg_tpl_valid),
       .reg_tpl_rd_data (reg_tpl_rd_data),

@@ -63,15 +63,33 @@ module mdt_ram_2p (
   genvar chunk;
   generate
     if (USE_MACRO) begin : g_macro
-      wire [MACRO_AW-1:0] macro_wr_addr = ram_wr_addr;
-      wire [MACRO_AW-1:0] macro_rd_addr = ram_rd_addr;
+      wire [MACRO_AW-1:0] macro_wr_addr;
+
+      if (MACRO_AW > AW) begin : g_pad_macro_wr_addr
+        assign macro_wr_addr = {{(MACRO_AW - AW) {1'b0}}, ram_wr_addr};
+      end else begin : g_same_macro_wr_addr
+        assign macro_wr_addr = ram_wr_addr;
+      end
+      wire [MACRO_AW-1:0] macro_rd_addr;
+
+      if (MACRO_AW > AW) begin : g_pad_macro_rd_addr
+        assign macro_rd_addr = {{(MACRO_AW - AW) {1'b0}}, ram_rd_addr};
+      end else begin : g_same_macro_rd_addr
+        assign macro_rd_addr = ram_rd_addr;
+      end
 
       for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
         localparam LOW = chunk * MACRO_MAX_W;
         localparam CHUNK_W = ((WIDTH - LOW) < MACRO_MAX_W) ? (WIDTH - LOW) : MACRO_MAX_W;
         localparam MACRO_W = macro_fit_width(MACRO_DEPTH, CHUNK_W);
 
-        wire [MACRO_W-1:0] chunk_wr_data = ram_wr_data[LOW+:CHUNK_W];
+        wire [MACRO_W-1:0] chunk_wr_data;
+
+        if (MACRO_W > CHUNK_W) begin : g_pad
+          assign chunk_wr_data = {{(MACRO_W - CHUNK_W) {1'b0}}, ram_wr_data[LOW+:CHUNK_W]};
+        end else begin : g_same
+          assign chunk_wr_data = ram_wr_data[LOW+:CHUNK_W];
+        end
         wire [MACRO_W-1:0] chunk_rd_data;
 
         mdt_ram_2p_macro #(

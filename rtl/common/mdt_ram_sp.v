@@ -74,14 +74,26 @@ module mdt_ram_sp (
   genvar chunk;
   generate
     if (USE_MACRO) begin : g_macro
-      wire [MACRO_AW-1:0] macro_addr = ram_addr;
+      wire [MACRO_AW-1:0] macro_addr;
+
+      if (MACRO_AW > AW) begin : g_pad_macro_addr
+        assign macro_addr = {{(MACRO_AW - AW) {1'b0}}, ram_addr};
+      end else begin : g_same_macro_addr
+        assign macro_addr = ram_addr;
+      end
 
       for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
         localparam LOW = chunk * MACRO_MAX_W;
         localparam CHUNK_W = ((WIDTH - LOW) < MACRO_MAX_W) ? (WIDTH - LOW) : MACRO_MAX_W;
         localparam MACRO_W = macro_fit_width(MACRO_DEPTH, CHUNK_W);
 
-        wire [MACRO_W-1:0] chunk_wdata = ram_wdata[LOW+:CHUNK_W];
+        wire [MACRO_W-1:0] chunk_wdata;
+
+        if (MACRO_W > CHUNK_W) begin : g_pad
+          assign chunk_wdata = {{(MACRO_W - CHUNK_W) {1'b0}}, ram_wdata[LOW+:CHUNK_W]};
+        end else begin : g_same
+          assign chunk_wdata = ram_wdata[LOW+:CHUNK_W];
+        end
         wire [MACRO_W-1:0] chunk_rdata;
 
         mdt_ram_sp_macro #(

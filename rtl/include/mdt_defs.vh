@@ -2,6 +2,9 @@
 // mdt_defs.vh : shared widths, fields, codes and addresses
 // ============================================================================
 
+// Every module includes this file and uses a subset of it
+/* verilator lint_off UNUSEDPARAM */
+
 // ----------------------------------------------------------------------------
 // Widths
 // ----------------------------------------------------------------------------
@@ -268,3 +271,5 @@ localparam MDT_FFLAG_NOTPL      = 2;
 localparam MDT_FFLAG_SHOT_TMO   = 3;
 localparam MDT_FFLAG_REC_DROP   = 4;
 localparam MDT_FFLAG_BUF        = 5;
+
+/* verilator lint_on UNUSEDPARAM */

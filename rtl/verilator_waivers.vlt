@@ -1,4 +1,0 @@
-// ============================================================================
-// verilator_waivers.vlt : lint waivers, each with its reason
-// ============================================================================
-`verilator_config
