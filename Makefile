@@ -117,6 +117,13 @@ mutants:
 	@scripts/mutants.sh run $(BUILD)
 
 # ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+formal-sch:
+	cd dv/formal/sch && for t in bmc prove cover; do \
+	  sby -f -d $(abspath $(BUILD))/formal/sch_$$t mdt_sch_own.sby $$t || exit 1; done
+
+# ----------------------------------------------------------------------------
 # Flow (outside CI)
 # ----------------------------------------------------------------------------
 FLOW_DIR ?= $(or $(TMPDIR),/tmp)/mdt_flow

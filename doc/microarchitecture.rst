@@ -204,6 +204,13 @@ A new start for a lane may be issued from the cycle of that lane's
    output [2*MDT_BUF_STATE_W-1:0] sch_buf_state;
    output                     sch_no_template;  // pulse, CODED frame prepared without a valid template
 
+``sch_seq_pending`` rises five cycles after a preparation, together with the
+first valid ``sch_seq_admit``, and falls the cycle after
+``seq_frame_start``. ``tdc_early`` holds buffer b, channel c at bits
+``[(b*NC + c)*MDT_CNT_W +: MDT_CNT_W]``. ``hst_rd_done`` may come in or after
+the cycle of ``hst_rd_last``. The frame record is valid in the first cycle its
+buffer reads FREE.
+
 4.5 Lane units
 --------------
 

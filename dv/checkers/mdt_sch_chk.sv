@@ -1,0 +1,262 @@
+// ============================================================================
+// mdt_sch_chk.sv : scheduler ownership and ordering assertions
+// ============================================================================
+
+module mdt_sch_chk #(
+    parameter int NUM_CHANNELS = 16,
+    parameter int NUM_LANES    = 2
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [             5:0] buf_state,
+    input logic [           663:0] snap,
+    input logic                    seq_frame_start,
+    input logic                    seq_pending,
+    input logic                    seq_admit,
+    input logic                    seq_buf,
+    input logic [   NUM_LANES-1:0] rd_start,
+    input logic [   NUM_LANES-1:0] rd_buf,
+    input logic                    tpl_rd_en,
+    input logic                    tpl_job,
+    input logic [   NUM_LANES-1:0] lane_valid,
+    input logic [NUM_LANES*10-1:0] lane_sb,
+    input logic [   NUM_LANES-1:0] pk_rec_valid,
+    input logic [   NUM_LANES-1:0] pk_rec_last,
+    input logic                    wr_frame_valid,
+    input logic [           127:0] wr_frame,
+    input logic                    push_frame,
+    input logic                    push_tpl,
+    input logic [             2:0] queue_wr,
+    input logic [ NUM_LANES*3-1:0] queue_rd,
+    input logic [NUM_LANES*17-1:0] backlog
+);
+
+  `include "mdt_defs.vh"
+
+  localparam int NL = NUM_LANES;
+  localparam int NC = NUM_CHANNELS;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic logic [2:0] state_of(input logic [5:0] states, input logic index);
+    return index ? states[5:3] : states[2:0];
+  endfunction
+
+  function automatic logic [2:0] successor(input logic [2:0] state);
+    case (state)
+      MDT_BUF_FREE:  return MDT_BUF_ACQ;
+      MDT_BUF_ACQ:   return MDT_BUF_DRAIN;
+      MDT_BUF_DRAIN: return MDT_BUF_READY;
+      MDT_BUF_READY: return MDT_BUF_PROC;
+      default:       return MDT_BUF_FREE;
+    endcase
+  endfunction
+
+  function automatic logic acquiring(input logic [2:0] state);
+    return (state == MDT_BUF_ACQ) || (state == MDT_BUF_DRAIN);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Buffer ownership
+  // --------------------------------------------------------------------------
+  // Previous-cycle copies, kept here because $past of generate-local nets is
+  // not reliable in the simulator
+  logic [5:0] state_prev;
+  logic [663:0] snap_prev;
+  logic pending_prev;
+  logic seq_buf_prev;
+  logic valid_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_prev   <= '0;
+      snap_prev    <= snap;
+      pending_prev <= 1'b0;
+      seq_buf_prev <= 1'b0;
+      valid_prev   <= 1'b0;
+    end else begin
+      state_prev   <= buf_state;
+      snap_prev    <= snap;
+      pending_prev <= seq_pending;
+      seq_buf_prev <= seq_buf;
+      valid_prev   <= 1'b1;
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_buf
+    a_legal_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (valid_prev && (buf_state[3*b+:3] != state_prev[3*b+:3])) |->
+        (buf_state[3*b+:3] == successor(
+        state_prev[3*b+:3]
+    )))
+    else
+      $error("buffer %0d: illegal state step %0d -> %0d", b, state_prev[3*b+:3], buf_state[3*b+:3]);
+
+    a_known_state :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_state[3*b+:3] <= MDT_BUF_PROC)
+    else $error("buffer %0d: undefined state %0d", b, buf_state[3*b+:3]);
+
+    a_slot_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (valid_prev && (buf_state[3*b+:3] != MDT_BUF_FREE) && (state_prev[3*b+:3] != MDT_BUF_FREE)) |->
+        (snap[b*MDT_SNAP_W+:MDT_SNAP_W] == snap_prev[b*MDT_SNAP_W+:MDT_SNAP_W]))
+    else $error("buffer %0d: snapshot slot changed while the buffer is owned", b);
+
+    a_slot_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (valid_prev && seq_pending && (seq_buf == b) && pending_prev && (seq_buf_prev == b)) |->
+        (snap[b*MDT_SNAP_W+:MDT_SNAP_W] == snap_prev[b*MDT_SNAP_W+:MDT_SNAP_W]))
+    else $error("buffer %0d: snapshot slot changed while its frame is pending", b);
+  end
+
+  a_one_acquiring :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acquiring(
+      buf_state[2:0]
+  ) && acquiring(
+      buf_state[5:3]
+  )))
+  else $error("both buffers acquiring");
+
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_frame_start |-> (seq_pending && seq_admit && (state_of(
+      buf_state, seq_buf
+  ) == MDT_BUF_FREE)))
+  else $error("frame started on a buffer that is not FREE or not admitted");
+
+  a_admit_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_admit |-> seq_pending)
+  else $error("admission without a pending frame");
+
+  // --------------------------------------------------------------------------
+  // Lanes read only buffers in PROC
+  // --------------------------------------------------------------------------
+  for (genvar l = 0; l < NL; l++) begin : g_lane
+    wire [ 9:0] sb = lane_sb[l*10+:10];
+    wire [16:0] lane_backlog = backlog[l*17+:17];
+    wire [ 2:0] used = queue_wr - queue_rd[l*3+:3];
+
+    a_read_proc :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_start[l] |-> (state_of(
+        buf_state, rd_buf[l]
+    ) == MDT_BUF_PROC))
+    else $error("lane %0d reads buffer %0d which is not in PROC", l, rd_buf[l]);
+
+    a_asat_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_valid[l] |-> !sb[MDT_SB_ASAT])
+    else $error("lane %0d: asat set at the lane input", l);
+
+    a_backlog_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lane_valid[l] && !push_frame && !push_tpl) |-> (lane_backlog != 17'd0))
+    else $error("lane %0d: backlog underflow", l);
+
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) used <= 3'd4)
+    else $error("lane %0d: job queue overflow", l);
+  end
+
+  // --------------------------------------------------------------------------
+  // Template jobs
+  // --------------------------------------------------------------------------
+  a_tpl_read_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) tpl_rd_en |-> tpl_job)
+  else $error("template read outside a template job");
+
+  a_single_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(push_frame && push_tpl))
+  else $error("frame and template pushes in one cycle");
+
+  wire lane0_tpl = lane_valid[0] && (lane_sb[MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL);
+  wire lane1_tpl = lane_valid[1] && (lane_sb[10+MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL);
+
+  a_tpl_joint :
+  assert property (@(posedge clk) disable iff (!rst_n) lane0_tpl == lane1_tpl)
+  else $error("template samples not fed jointly to both lanes");
+
+  // --------------------------------------------------------------------------
+  // Frame record after every channel record of its frame
+  // --------------------------------------------------------------------------
+  int unsigned rec_last_total[NL];
+  int unsigned rec_expect_total[NL];
+  logic rec_ok;
+
+  wire record_buf = wr_frame[MDT_FREC_FLAGS_LSB+MDT_FFLAG_BUF];
+  wire [MDT_SNAP_W-1:0] record_slot = snap[record_buf*MDT_SNAP_W+:MDT_SNAP_W];
+  wire [NC-1:0] record_chen = record_slot[MDT_CFG_CHEN_LSB+:NC];
+
+  function automatic int unsigned lane_share(input logic [NC-1:0] chen, input int lane);
+    int unsigned rank = 0;
+    int unsigned count = 0;
+    for (int c = 0; c < NC; c++) begin
+      if (chen[c]) begin
+        if (rank % NL == lane) count++;
+        rank++;
+      end
+    end
+    return count;
+  endfunction
+
+  always_comb begin
+    rec_ok = 1'b1;
+    for (int l = 0; l < NL; l++) begin
+      if (rec_last_total[l] < rec_expect_total[l] + lane_share(record_chen, l)) rec_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < NL; l++) begin
+        rec_last_total[l]   <= 0;
+        rec_expect_total[l] <= 0;
+      end
+    end else begin
+      for (int l = 0; l < NL; l++) begin
+        if (pk_rec_valid[l] && pk_rec_last[l]) rec_last_total[l] <= rec_last_total[l] + 1;
+        if (wr_frame_valid) rec_expect_total[l] <= rec_expect_total[l] + lane_share(record_chen, l);
+      end
+    end
+  end
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_frame_valid |-> rec_ok)
+  else $error("frame record before all channel records of its frame");
+
+  a_record_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_frame_valid |-> (state_of(
+      buf_state, record_buf
+  ) == MDT_BUF_FREE))
+  else $error("frame record handed while its buffer is still owned");
+
+endmodule
+
+bind mdt_sch mdt_sch_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_LANES   (NUM_LANES)
+) u_mdt_sch_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .buf_state      (sch_buf_state),
+    .snap           (sch_snap),
+    .seq_frame_start(seq_frame_start),
+    .seq_pending    (sch_seq_pending),
+    .seq_admit      (sch_seq_admit),
+    .seq_buf        (sch_seq_buf),
+    .rd_start       (sch_rd_start),
+    .rd_buf         (sch_rd_buf),
+    .tpl_rd_en      (sch_tpl_rd_en),
+    .tpl_job        (sch_tpl_job),
+    .lane_valid     (sch_lane_valid),
+    .lane_sb        (sch_lane_sb),
+    .pk_rec_valid   (pk_rec_valid),
+    .pk_rec_last    (pk_rec_last),
+    .wr_frame_valid (sch_wr_frame_valid),
+    .wr_frame       (sch_wr_frame),
+    .push_frame     (sch_push_frame),
+    .push_tpl       (sch_push_tpl),
+    .queue_wr       (sch_q_wr_r),
+    .queue_rd       ({sch_q_rd_r[1], sch_q_rd_r[0]}),
+    .backlog        ({sch_backlog_r[1], sch_backlog_r[0]})
+);
