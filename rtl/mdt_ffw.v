@@ -51,18 +51,13 @@ module mdt_ffw (
 
   // The template spectrum uses a quarter of the range otherwise; mdt_xsp
   // shifts its product two bits further to give the gain back.
-  wire signed [DW-1:0] in_data = fir_data;
-  wire signed [DW+TPL_GAIN-1:0] tpl_wide = {in_data, {TPL_GAIN{1'b0}}};
-  wire tpl_over = (in_data > $signed(
-      {{(TPL_GAIN + 1) {1'b0}}, {(DW - TPL_GAIN - 1) {1'b1}}}
-  )) | (in_data < $signed(
-      {{(TPL_GAIN + 1) {1'b1}}, {(DW - TPL_GAIN - 1) {1'b0}}}
-  ));
-  wire signed [DW-1:0] tpl_data = ~tpl_over ? tpl_wide[DW-1:0] :
-                                  in_data[DW-1] ? {1'b1, {(DW - 1) {1'b0}}} : {1'b0, {(DW - 1) {1'b1}}};
+  wire [TPL_GAIN:0] in_top = fir_data[DW-1:DW-TPL_GAIN-1];
+  wire tpl_over = ~((&in_top) | ~(|in_top));
+  wire [DW-1:0] tpl_data = tpl_over ? {fir_data[DW-1], {(DW - 1) {~fir_data[DW-1]}}} :
+                                      {fir_data[DW-TPL_GAIN-1:0], {TPL_GAIN{1'b0}}};
 
   reg in_valid_q;
-  reg signed [DW-1:0] in_re_q;
+  reg [DW-1:0] in_re_q;
   reg [SW-1:0] in_sb_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -72,7 +67,7 @@ module mdt_ffw (
 
   always @(posedge clk) begin
     if (fir_valid) begin
-      in_re_q <= in_tpl ? tpl_data : in_data;
+      in_re_q <= in_tpl ? tpl_data : fir_data;
       in_sb_q <= fir_sb;
       in_sb_q[MDT_SB_ASAT] <= fir_sb[MDT_SB_ASAT] | (in_tpl & tpl_over);
     end

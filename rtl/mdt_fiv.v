@@ -56,7 +56,8 @@ module mdt_fiv (
   // --------------------------------------------------------------------------
   // Stages, real part out
   // --------------------------------------------------------------------------
-  wire [DW-1:0] out_im;
+  // the imaginary part of the inverse transform is dropped
+  wire [DW-1:0] unused_out_im;
 
   mdt_sdf_core #(
       .INVERSE(1)
@@ -70,7 +71,7 @@ module mdt_fiv (
       .core_in_sb    (in_sb_q),
       .core_out_valid(fiv_valid),
       .core_out_re   (fiv_data),
-      .core_out_im   (out_im),
+      .core_out_im   (unused_out_im),
       .core_out_sb   (fiv_sb)
   );
 

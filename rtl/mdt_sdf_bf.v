@@ -34,17 +34,20 @@ module mdt_sdf_bf (
   localparam ADDR_W = (STAGE >= 1) ? STAGE : 1;
   localparam SCALE_LSB = INVERSE ? MDT_CFG_SINV_LSB : MDT_CFG_SFWD_LSB;
   localparam CFG_W = 3;
+  localparam [3:0] STAGE_NUM = STAGE;
+  localparam [ADDR_W-1:0] LAST_ADDR = DELAY - 1;
+  localparam STAGE_ODD = (STAGE % 2) == 1;
 
   input wire clk;
   input wire rst_n;
   input wire [2*MDT_SNAP_W-1:0] sch_snap;
   input wire bf_in_valid;
-  input wire signed [DW-1:0] bf_in_re;
-  input wire signed [DW-1:0] bf_in_im;
+  input wire [DW-1:0] bf_in_re;
+  input wire [DW-1:0] bf_in_im;
   input wire [SW-1:0] bf_in_sb;
   output wire bf_out_valid;
-  output wire signed [DW-1:0] bf_out_re;
-  output wire signed [DW-1:0] bf_out_im;
+  output wire [DW-1:0] bf_out_re;
+  output wire [DW-1:0] bf_out_im;
   output wire [SW-1:0] bf_out_sb;
   output wire [CFG_W-1:0] bf_out_cfg;
 
@@ -69,9 +72,7 @@ module mdt_sdf_bf (
   wire cur_coded = load ? snap_coded : cfg_coded;
   wire cur_scale = load ? snap_scale : cfg_scale;
   wire [3:0] cur_log = 4'd8 + {2'b00, cur_size};
-  wire cur_active = (STAGE < cur_log);
-  wire parity_same = (STAGE % 2) == cur_size[0];
-  wire cur_type2 = INVERSE ? (~parity_same & (STAGE >= 1)) : parity_same;
+  wire cur_active = (cur_log > STAGE_NUM);
   wire activate = load & cur_active & ~cfg_active;
 
   always @(posedge clk or negedge rst_n) begin
@@ -91,25 +92,27 @@ module mdt_sdf_bf (
   // --------------------------------------------------------------------------
   // Position, address and priming counters
   // --------------------------------------------------------------------------
-  reg [POS_W-1:0] pos_q;
+  // pos_next_q holds the position of the next sample, so the phase controls
+  // leave a register through one multiplexer.
+  reg [POS_W-1:0] pos_next_q;
   reg [ADDR_W-1:0] addr_q;
   reg [CNT_W-1:0] fill_q;
 
-  wire [POS_W-1:0] pos_cur = in_first ? {POS_W{1'b0}} : pos_q + 1'b1;
+  wire [POS_W-1:0] pos_cur = in_first ? {POS_W{1'b0}} : pos_next_q;
   wire [ADDR_W-1:0] addr_cur = activate ? {ADDR_W{1'b0}} : addr_q;
   wire [CNT_W-1:0] fill_cur = activate ? {CNT_W{1'b0}} : fill_q;
-  wire primed = (fill_cur == DELAY);
+  wire primed = (fill_cur == DELAY[CNT_W-1:0]);
   wire step = bf_in_valid & cur_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos_q  <= {POS_W{1'b1}};
+      pos_next_q <= {POS_W{1'b0}};
       addr_q <= {ADDR_W{1'b0}};
       fill_q <= {CNT_W{1'b0}};
     end else if (bf_in_valid) begin
-      pos_q <= pos_cur;
+      pos_next_q <= pos_cur + 1'b1;
       if (cur_active) begin
-        addr_q <= (addr_cur == DELAY - 1) ? {ADDR_W{1'b0}} : addr_cur + 1'b1;
+        addr_q <= (addr_cur == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_cur + 1'b1;
         if (!primed) fill_q <= fill_cur + 1'b1;
       end
     end
@@ -121,13 +124,13 @@ module mdt_sdf_bf (
   generate
     if (INVERSE) begin : g_rot_inv
       if (STAGE >= 1) begin : g_rot
-        assign ctl_rotate = cur_type2 & pos_cur[STAGE-1];
+        assign ctl_rotate = (cur_size[0] != STAGE_ODD) & pos_cur[STAGE-1];
       end else begin : g_norot
         assign ctl_rotate = 1'b0;
       end
     end else begin : g_rot_fwd
       if (STAGE + 1 < POS_W) begin : g_rot
-        assign ctl_rotate = cur_type2 & pos_cur[STAGE+1];
+        assign ctl_rotate = (cur_size[0] == STAGE_ODD) & pos_cur[STAGE+1];
       end else begin : g_norot
         assign ctl_rotate = 1'b0;
       end
@@ -139,18 +142,23 @@ module mdt_sdf_bf (
   // --------------------------------------------------------------------------
   // Butterfly arithmetic
   // --------------------------------------------------------------------------
-  function [DW:0] round_sat;
-    input signed [DW:0] value;
+  // m +/- b, plus one when halving, as one three-operand sum so that the
+  // rounding adds no carry chain
+  function [DW:0] add_round;
+    input [DW-1:0] m;
+    input [DW-1:0] b;
+    input sub;
     input scale;
-    reg signed [DW+1:0] wide;
-    reg signed [DW:0] shifted;
+    reg [DW+1:0] op_m, op_b, op_c, total;
+    reg [DW:0] value;
     begin
-      wide = {value[DW], value} + 1'b1;
-      shifted = scale ? wide[DW+1:1] : value;
-      if (shifted > $signed({2'b00, {(DW - 1) {1'b1}}})) round_sat = {1'b1, 1'b0, {(DW - 1) {1'b1}}};
-      else if (shifted < $signed({2'b11, {(DW - 1) {1'b0}}}))
-        round_sat = {1'b1, 1'b1, {(DW - 1) {1'b0}}};
-      else round_sat = {1'b0, shifted[DW-1:0]};
+      op_m  = {{2{m[DW-1]}}, m};
+      op_b  = {{2{b[DW-1]}}, b} ^ {(DW + 2) {sub}};
+      op_c  = {{DW{1'b0}}, sub & scale, sub ^ scale};
+      total = op_m + op_b + op_c;
+      value = scale ? total[DW+1:1] : total[DW:0];
+      if (value[DW] != value[DW-1]) add_round = {1'b1, value[DW], {(DW - 1) {~value[DW]}}};
+      else add_round = {1'b0, value[DW-1:0]};
     end
   endfunction
 
@@ -161,29 +169,20 @@ module mdt_sdf_bf (
     input compute;
     input rotate;
     input scale;
-    reg signed [DW-1:0] m_re, m_im, x_re, x_im, b_re, b_im;
-    reg add_re, add_im;
-    reg signed [DW:0] sum_re, sum_im, dif_re, dif_im;
+    reg [DW-1:0] b_re, b_im;
+    reg sub_re, sub_im;
     reg [DW:0] out_re, out_im, keep_re, keep_im;
     reg asat_in;
     reg [SW-1:0] out_sb, keep_sb;
     begin
-      m_re = m[DW-1:0];
-      m_im = m[2*DW-1:DW];
-      x_re = x[DW-1:0];
-      x_im = x[2*DW-1:DW];
-      b_re = rotate ? x_im : x_re;
-      b_im = rotate ? x_re : x_im;
-      add_re = ~(rotate & (INVERSE != 0));
-      add_im = ~(rotate & (INVERSE == 0));
-      sum_re = add_re ? m_re + b_re : m_re - b_re;
-      dif_re = add_re ? m_re - b_re : m_re + b_re;
-      sum_im = add_im ? m_im + b_im : m_im - b_im;
-      dif_im = add_im ? m_im - b_im : m_im + b_im;
-      out_re = round_sat(sum_re, scale);
-      out_im = round_sat(sum_im, scale);
-      keep_re = round_sat(dif_re, scale);
-      keep_im = round_sat(dif_im, scale);
+      b_re = rotate ? x[2*DW-1:DW] : x[DW-1:0];
+      b_im = rotate ? x[DW-1:0] : x[2*DW-1:DW];
+      sub_re = rotate & (INVERSE != 0);
+      sub_im = rotate & (INVERSE == 0);
+      out_re = add_round(m[DW-1:0], b_re, sub_re, scale);
+      out_im = add_round(m[2*DW-1:DW], b_im, sub_im, scale);
+      keep_re = add_round(m[DW-1:0], b_re, ~sub_re, scale);
+      keep_im = add_round(m[2*DW-1:DW], b_im, ~sub_im, scale);
       asat_in = m[2*DW+MDT_SB_ASAT] | x[2*DW+MDT_SB_ASAT];
       out_sb = m[KW-1:2*DW];
       out_sb[MDT_SB_ASAT] = asat_in | out_re[DW] | out_im[DW];
@@ -215,8 +214,8 @@ module mdt_sdf_bf (
       // ----------------------------------------------------------------------
       // Feedback shift register
       // ----------------------------------------------------------------------
-      reg  [   KW-1:0] fb_mem    [0:DELAY-1];
-      wire [   KW-1:0] fb_tail = fb_mem[DELAY-1];
+      reg [KW-1:0] fb_mem[0:DELAY-1];
+      wire [KW-1:0] fb_tail = fb_mem[DELAY-1];
       wire [2*KW-1:0] fb_result = butterfly(fb_tail, in_word, ctl_compute, ctl_rotate, ctl_scale);
       integer i;
 

@@ -31,26 +31,26 @@ module mdt_sdf_core (
   input wire rst_n;
   input wire [2*MDT_SNAP_W-1:0] sch_snap;
   input wire core_in_valid;
-  input wire signed [DW-1:0] core_in_re;
-  input wire signed [DW-1:0] core_in_im;
+  input wire [DW-1:0] core_in_re;
+  input wire [DW-1:0] core_in_im;
   input wire [SW-1:0] core_in_sb;
   output wire core_out_valid;
-  output wire signed [DW-1:0] core_out_re;
-  output wire signed [DW-1:0] core_out_im;
+  output wire [DW-1:0] core_out_re;
+  output wire [DW-1:0] core_out_im;
   output wire [SW-1:0] core_out_sb;
 
   // --------------------------------------------------------------------------
   // Stage inputs and outputs
   // --------------------------------------------------------------------------
-  wire            st_in_valid [0:MDT_STAGES-1];
-  wire   [DW-1:0] st_in_re    [0:MDT_STAGES-1];
-  wire   [DW-1:0] st_in_im    [0:MDT_STAGES-1];
-  wire   [SW-1:0] st_in_sb    [0:MDT_STAGES-1];
-  wire            st_out_valid[0:MDT_STAGES-1];
-  wire   [DW-1:0] st_out_re   [0:MDT_STAGES-1];
-  wire   [DW-1:0] st_out_im   [0:MDT_STAGES-1];
-  wire   [SW-1:0] st_out_sb   [0:MDT_STAGES-1];
-  wire [CFG_W-1:0] st_out_cfg [0:MDT_STAGES-1];
+  wire             st_in_valid [0:MDT_STAGES-1];
+  wire [   DW-1:0] st_in_re    [0:MDT_STAGES-1];
+  wire [   DW-1:0] st_in_im    [0:MDT_STAGES-1];
+  wire [   SW-1:0] st_in_sb    [0:MDT_STAGES-1];
+  wire             st_out_valid[0:MDT_STAGES-1];
+  wire [   DW-1:0] st_out_re   [0:MDT_STAGES-1];
+  wire [   DW-1:0] st_out_im   [0:MDT_STAGES-1];
+  wire [   SW-1:0] st_out_sb   [0:MDT_STAGES-1];
+  wire [CFG_W-1:0] st_out_cfg  [0:MDT_STAGES-1];
 
   assign st_in_valid[FIRST_STAGE] = core_in_valid;
   assign st_in_re[FIRST_STAGE] = core_in_re;

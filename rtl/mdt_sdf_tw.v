@@ -46,22 +46,22 @@ module mdt_sdf_tw (
   input wire clk;
   input wire rst_n;
   input wire tw_up_in_valid;
-  input wire signed [DW-1:0] tw_up_in_re;
-  input wire signed [DW-1:0] tw_up_in_im;
+  input wire [DW-1:0] tw_up_in_re;
+  input wire [DW-1:0] tw_up_in_im;
   input wire [SW-1:0] tw_up_in_sb;
   input wire [CFG_W-1:0] tw_up_in_cfg;
   output wire tw_up_out_valid;
-  output wire signed [DW-1:0] tw_up_out_re;
-  output wire signed [DW-1:0] tw_up_out_im;
+  output wire [DW-1:0] tw_up_out_re;
+  output wire [DW-1:0] tw_up_out_im;
   output wire [SW-1:0] tw_up_out_sb;
   input wire tw_dn_in_valid;
-  input wire signed [DW-1:0] tw_dn_in_re;
-  input wire signed [DW-1:0] tw_dn_in_im;
+  input wire [DW-1:0] tw_dn_in_re;
+  input wire [DW-1:0] tw_dn_in_im;
   input wire [SW-1:0] tw_dn_in_sb;
   input wire [CFG_W-1:0] tw_dn_in_cfg;
   output wire tw_dn_out_valid;
-  output wire signed [DW-1:0] tw_dn_out_re;
-  output wire signed [DW-1:0] tw_dn_out_im;
+  output wire [DW-1:0] tw_dn_out_re;
+  output wire [DW-1:0] tw_dn_out_im;
   output wire [SW-1:0] tw_dn_out_sb;
 
   // --------------------------------------------------------------------------
@@ -69,18 +69,17 @@ module mdt_sdf_tw (
   // --------------------------------------------------------------------------
   // cfg = {coded, size}; position s multiplies when L has the parity of s and
   // the pair ending at s is active
-  function wants;
-    input [CFG_W-1:0] cfg;
-    input integer s;
-    reg [3:0] log_n;
-    begin
-      log_n = 4'd8 + {2'b00, cfg[1:0]};
-      wants = cfg[2] & (log_n[0] == s[0]) & (s + 2 <= log_n);
-    end
-  endfunction
+  localparam [3:0] UP_MIN_LOG = S_UP + 2;
+  localparam [3:0] DN_MIN_LOG = S_DN + 2;
+  localparam UP_ODD = (S_UP % 2) == 1;
+  localparam DN_ODD = (S_DN % 2) == 1;
 
-  wire up_use = HAS_UP && tw_up_in_valid && wants(tw_up_in_cfg, S_UP);
-  wire dn_want = HAS_DN && tw_dn_in_valid && wants(tw_dn_in_cfg, S_DN);
+  wire [3:0] up_log = 4'd8 + {2'b00, tw_up_in_cfg[1:0]};
+  wire [3:0] dn_log = 4'd8 + {2'b00, tw_dn_in_cfg[1:0]};
+  wire up_use = (HAS_UP != 0) & tw_up_in_valid & tw_up_in_cfg[2] & (up_log[0] == UP_ODD) &
+                (up_log >= UP_MIN_LOG);
+  wire dn_want = (HAS_DN != 0) & tw_dn_in_valid & tw_dn_in_cfg[2] & (dn_log[0] == DN_ODD) &
+                 (dn_log >= DN_MIN_LOG);
 
   // Both positions want the slot only while a frame of the other parity
   // drains; the downstream sample is then a flush sample and skips its twiddle.
@@ -89,21 +88,21 @@ module mdt_sdf_tw (
   // --------------------------------------------------------------------------
   // Position counters, one per position
   // --------------------------------------------------------------------------
-  reg [POS_W-1:0] up_pos_q, dn_pos_q;
-  wire [POS_W-1:0] up_pos = tw_up_in_sb[MDT_SB_FIRST] ? {POS_W{1'b0}} : up_pos_q + 1'b1;
-  wire [POS_W-1:0] dn_pos = tw_dn_in_sb[MDT_SB_FIRST] ? {POS_W{1'b0}} : dn_pos_q + 1'b1;
+  reg [POS_W-1:0] up_pos_next_q, dn_pos_next_q;
+  wire [POS_W-1:0] up_pos = tw_up_in_sb[MDT_SB_FIRST] ? {POS_W{1'b0}} : up_pos_next_q;
+  wire [POS_W-1:0] dn_pos = tw_dn_in_sb[MDT_SB_FIRST] ? {POS_W{1'b0}} : dn_pos_next_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      up_pos_q <= {POS_W{1'b1}};
-      dn_pos_q <= {POS_W{1'b1}};
+      up_pos_next_q <= {POS_W{1'b0}};
+      dn_pos_next_q <= {POS_W{1'b0}};
     end else begin
-      if (tw_up_in_valid) up_pos_q <= up_pos;
-      if (tw_dn_in_valid) dn_pos_q <= dn_pos;
+      if (tw_up_in_valid) up_pos_next_q <= up_pos + 1'b1;
+      if (tw_dn_in_valid) dn_pos_next_q <= dn_pos + 1'b1;
     end
   end
 
-  // e = beta(q) n 2^(9-s)
+  // e = beta(q) n 2^(9-s), beta the bit reverse of the quarter q
   function [10:0] tw_index;
     input [POS_W-1:0] pos;
     input integer s;
@@ -112,13 +111,18 @@ module mdt_sdf_tw (
     reg [POS_W+1:0] product;
     begin
       quarter = pos[s+:2];
-      n = pos & ((1 << s) - 1);
-      product = {2'b00, n} * {quarter[0], quarter[1]};
-      tw_index = product << (9 - s);
+      n = pos & ~({POS_W{1'b1}} << s);
+      product = {2'b00, n} * {{POS_W{1'b0}}, quarter[0], quarter[1]};
+      product = product << (9 - s);
+      tw_index = product[10:0];
     end
   endfunction
 
-  wire [10:0] c0_index = up_use ? tw_index(up_pos, S_UP) : tw_index(dn_pos, S_DN);
+  // An unused position gets a legal index to keep the selects in range
+  localparam S_UP_INDEX = HAS_UP ? S_UP : 1;
+  localparam S_DN_INDEX = HAS_DN ? S_DN : 1;
+
+  wire [10:0] c0_index = up_use ? tw_index(up_pos, S_UP_INDEX) : tw_index(dn_pos, S_DN_INDEX);
   wire c0_valid = up_use | dn_use;
   wire [KW-1:0] c0_word = up_use ? {tw_up_in_sb, tw_up_in_im, tw_up_in_re} :
                                    {tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re};
@@ -128,9 +132,10 @@ module mdt_sdf_tw (
   // --------------------------------------------------------------------------
   reg [6:1] valid_s;
   reg [6:1] route_up_s;
-  reg [KW-1:0] word_s1, word_s2, word_s3, word_s4;
+  reg [KW-1:0] word_s1, word_s2;
+  reg [SW-1:0] sb_s3, sb_s4;
   reg [10:0] index_s1;
-  reg [2:0] octant_s2;
+  reg [ 2:0] octant_s2;
   reg [TW_W-1:0] cos_s2, sin_s2, sum_s2, diff_s2;
 
   wire [8:0] fold_s1 = index_s1[8] ? 9'd256 - {1'b0, index_s1[7:0]} : {1'b0, index_s1[7:0]};
@@ -163,8 +168,8 @@ module mdt_sdf_tw (
     sum_s2    <= rom_sum;
     diff_s2   <= rom_diff;
     word_s2   <= word_s1;
-    word_s3   <= word_s2;
-    word_s4   <= word_s3;
+    sb_s3     <= word_s2[KW-1:2*DW];
+    sb_s4     <= sb_s3;
   end
 
   // --------------------------------------------------------------------------
@@ -173,10 +178,10 @@ module mdt_sdf_tw (
   // C, S of the angle from the first octant. Forward w = C - jS, inverse
   // w = C + jS; w_diff = w_re - w_im comes from the table sum or difference.
   reg signed [TW_W:0] w_re, w_im, w_diff;
-  wire signed [TW_W:0] c_pos = {1'b0, cos_s2};
-  wire signed [TW_W:0] s_pos = {1'b0, sin_s2};
-  wire signed [TW_W:0] a_pos = {1'b0, sum_s2};
-  wire signed [TW_W:0] b_pos = {1'b0, diff_s2};
+  wire signed [TW_W:0] c_pos = $signed({1'b0, cos_s2});
+  wire signed [TW_W:0] s_pos = $signed({1'b0, sin_s2});
+  wire signed [TW_W:0] a_pos = $signed({1'b0, sum_s2});
+  wire signed [TW_W:0] b_pos = $signed({1'b0, diff_s2});
   wire signed [TW_W:0] c_neg = -c_pos;
   wire signed [TW_W:0] s_neg = -s_pos;
   wire signed [TW_W:0] a_neg = -a_pos;
@@ -205,10 +210,10 @@ module mdt_sdf_tw (
     endcase
   end
 
-  wire signed [DW-1:0] x2_re = word_s2[DW-1:0];
-  wire signed [DW-1:0] x2_im = word_s2[2*DW-1:DW];
-  wire signed [DW:0] a1 = x2_re - x2_im;
-  wire signed [DW:0] a2 = x2_re + x2_im;
+  wire signed [DW-1:0] x2_re = $signed(word_s2[DW-1:0]);
+  wire signed [DW-1:0] x2_im = $signed(word_s2[2*DW-1:DW]);
+  wire signed [  DW:0] a1 = $signed({x2_re[DW-1], x2_re}) - $signed({x2_im[DW-1], x2_im});
+  wire signed [  DW:0] a2 = $signed({x2_re[DW-1], x2_re}) + $signed({x2_im[DW-1], x2_im});
 
   wire signed [DW+TW_W+1:0] m1, m2;
   wire signed [DW+TW_W:0] m3;
@@ -251,27 +256,30 @@ module mdt_sdf_tw (
   // --------------------------------------------------------------------------
   localparam PW = DW + TW_W + 3;
 
-  reg signed [PW-1:0] prod_re_s5, prod_im_s5;
+  reg [PW-1:0] prod_re_s5, prod_im_s5;
   reg [SW-1:0] sb_s5;
-  reg signed [DW-1:0] out_re_s6, out_im_s6;
+  reg [DW-1:0] out_re_s6, out_im_s6;
   reg [SW-1:0] out_sb_s6;
 
   always @(posedge clk) begin
-    prod_re_s5 <= m1 + m3;
-    prod_im_s5 <= m2 + m3;
-    sb_s5      <= word_s4[KW-1:2*DW];
+    prod_re_s5 <= {m1[DW+TW_W+1], m1} + {{2{m3[DW+TW_W]}}, m3};
+    prod_im_s5 <= {m2[DW+TW_W+1], m2} + {{2{m3[DW+TW_W]}}, m3};
+    sb_s5      <= sb_s4;
   end
 
+  localparam [PW-1:0] ROUND_BIT = 1 << (TW_FRAC - 1);
+  localparam TOP_LSB = TW_FRAC + DW - 1;
+
+  // (P + 2^14) >> 15, saturated when the bits above the result disagree
   function [DW:0] round_sat;
-    input signed [PW-1:0] value;
-    reg signed [PW-1:0] shifted;
+    input [PW-1:0] value;
+    reg [PW-1:0] total;
+    reg [PW-1:TOP_LSB] top;
     begin
-      shifted = (value + (1 <<< (TW_FRAC - 1))) >>> TW_FRAC;
-      if (shifted > $signed({{(PW - DW + 1) {1'b0}}, {(DW - 1) {1'b1}}}))
-        round_sat = {1'b1, 1'b0, {(DW - 1) {1'b1}}};
-      else if (shifted < $signed({{(PW - DW + 1) {1'b1}}, {(DW - 1) {1'b0}}}))
-        round_sat = {1'b1, 1'b1, {(DW - 1) {1'b0}}};
-      else round_sat = {1'b0, shifted[DW-1:0]};
+      total = value + ROUND_BIT;
+      top   = total[PW-1:TOP_LSB];
+      if ((&top) | ~(|top)) round_sat = {1'b0, total[TOP_LSB:TW_FRAC]};
+      else round_sat = {1'b1, total[PW-1], {(DW - 1) {~total[PW-1]}}};
     end
   endfunction
 
@@ -295,29 +303,41 @@ module mdt_sdf_tw (
   wire up_pass_valid, dn_pass_valid;
   wire [KW-1:0] up_pass_word, dn_pass_word;
 
-  mdt_sdf_dly #(
-      .WIDTH  (KW),
-      .LATENCY(HAS_UP ? LATENCY : 0)
-  ) u_up_pass (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .dly_in_valid (tw_up_in_valid & ~up_use),
-      .dly_in_word  ({tw_up_in_sb, tw_up_in_im, tw_up_in_re}),
-      .dly_out_valid(up_pass_valid),
-      .dly_out_word (up_pass_word)
-  );
+  generate
+    if (HAS_UP) begin : g_up_pass
+      mdt_sdf_dly #(
+          .WIDTH  (KW),
+          .LATENCY(LATENCY)
+      ) u_up_pass (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .dly_in_valid (tw_up_in_valid & ~up_use),
+          .dly_in_word  ({tw_up_in_sb, tw_up_in_im, tw_up_in_re}),
+          .dly_out_valid(up_pass_valid),
+          .dly_out_word (up_pass_word)
+      );
+    end else begin : g_up_wire
+      assign up_pass_valid = tw_up_in_valid;
+      assign up_pass_word  = {tw_up_in_sb, tw_up_in_im, tw_up_in_re};
+    end
 
-  mdt_sdf_dly #(
-      .WIDTH  (KW),
-      .LATENCY(HAS_DN ? LATENCY : 0)
-  ) u_dn_pass (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .dly_in_valid (tw_dn_in_valid & ~dn_use),
-      .dly_in_word  ({tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re}),
-      .dly_out_valid(dn_pass_valid),
-      .dly_out_word (dn_pass_word)
-  );
+    if (HAS_DN) begin : g_dn_pass
+      mdt_sdf_dly #(
+          .WIDTH  (KW),
+          .LATENCY(LATENCY)
+      ) u_dn_pass (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .dly_in_valid (tw_dn_in_valid & ~dn_use),
+          .dly_in_word  ({tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re}),
+          .dly_out_valid(dn_pass_valid),
+          .dly_out_word (dn_pass_word)
+      );
+    end else begin : g_dn_wire
+      assign dn_pass_valid = tw_dn_in_valid;
+      assign dn_pass_word  = {tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re};
+    end
+  endgenerate
 
   wire take_up = mult_valid & mult_up;
   wire take_dn = mult_valid & ~mult_up;

@@ -26,7 +26,7 @@ module mdt_xsp (
   localparam WORD_AW = $clog2(WORDS);
   localparam PW = 2 * DW + 2;
   localparam SHIFT_W = 6;
-  localparam TPL_GAIN = 2;
+  localparam [SHIFT_W-1:0] TPL_GAIN = 2;
 
   input wire clk;
   input wire rst_n;
@@ -50,8 +50,8 @@ module mdt_xsp (
   reg cfg_coded;
   reg [SHIFT_W-1:0] cfg_shift;
   wire cur_coded = load ? snap_sel[MDT_CFG_MODE_LSB+MDT_MODE_CODED] : cfg_coded;
-  wire [SHIFT_W-1:0] cur_shift = load ? {1'b0, snap_sel[MDT_CFG_XSHIFT_LSB+:MDT_XSHIFT_W]} + TPL_GAIN :
-                                        cfg_shift;
+  wire [SHIFT_W-1:0] snap_shift = {1'b0, snap_sel[MDT_CFG_XSHIFT_LSB+:MDT_XSHIFT_W]} + TPL_GAIN;
+  wire [SHIFT_W-1:0] cur_shift = load ? snap_shift : cfg_shift;
 
   reg [MDT_BIN_W-1:0] bin_q;
   wire [MDT_BIN_W-1:0] bin_cur = in_first ? {MDT_BIN_W{1'b0}} : bin_q + 1'b1;
@@ -76,9 +76,8 @@ module mdt_xsp (
   // --------------------------------------------------------------------------
   // Template store: conjugate, two bins a word, written by the odd bin
   // --------------------------------------------------------------------------
-  wire signed [DW-1:0] in_im = ffw_im;
-  wire neg_over = (in_im == {1'b1, {(DW - 1) {1'b0}}});
-  wire [DW-1:0] conj_im = neg_over ? {1'b0, {(DW - 1) {1'b1}}} : -in_im;
+  wire neg_over = (ffw_im == {1'b1, {(DW - 1) {1'b0}}});
+  wire [DW-1:0] conj_im = neg_over ? {1'b0, {(DW - 1) {1'b1}}} : (~ffw_im + 1'b1);
   wire [2*DW-1:0] conj_bin = {conj_im, ffw_re};
 
   reg [2*DW-1:0] tpl_low_q;
@@ -165,13 +164,13 @@ module mdt_xsp (
   // Three-multiplier product
   // --------------------------------------------------------------------------
   wire [2*DW-1:0] tpl_bin = half_s2 ? rd_word_q[4*DW-1:2*DW] : rd_word_q[2*DW-1:0];
-  wire signed [DW-1:0] c_re = tpl_bin[DW-1:0];
-  wire signed [DW-1:0] c_im = tpl_bin[2*DW-1:DW];
-  wire signed [DW-1:0] x_re = x_s2[DW-1:0];
-  wire signed [DW-1:0] x_im = x_s2[2*DW-1:DW];
-  wire signed [DW:0] a1 = x_re - x_im;
-  wire signed [DW:0] a2 = x_re + x_im;
-  wire signed [DW:0] c_diff = c_re - c_im;
+  wire signed [DW-1:0] c_re = $signed(tpl_bin[DW-1:0]);
+  wire signed [DW-1:0] c_im = $signed(tpl_bin[2*DW-1:DW]);
+  wire signed [DW-1:0] x_re = $signed(x_s2[DW-1:0]);
+  wire signed [DW-1:0] x_im = $signed(x_s2[2*DW-1:DW]);
+  wire signed [DW:0] a1 = $signed({x_re[DW-1], x_re}) - $signed({x_im[DW-1], x_im});
+  wire signed [DW:0] a2 = $signed({x_re[DW-1], x_re}) + $signed({x_im[DW-1], x_im});
+  wire signed [DW:0] c_diff = $signed({c_re[DW-1], c_re}) - $signed({c_im[DW-1], c_im});
   wire signed [2*DW:0] m1, m2, m3;
 
   mdt_mul2 #(
@@ -210,14 +209,14 @@ module mdt_xsp (
   // --------------------------------------------------------------------------
   // Sum, rounding, shift and saturation
   // --------------------------------------------------------------------------
-  reg signed [PW-1:0] prod_re_s5, prod_im_s5;
-  reg signed [PW-1:0] bias_re_s6, bias_im_s6;
-  wire signed [PW-1:0] round_bit = (shift_s5 == 0) ? {PW{1'b0}} :
-                                   {{(PW - 1) {1'b0}}, 1'b1} <<< (shift_s5 - 1'b1);
+  // the shift is at least TPL_GAIN, so the rounding bit always exists
+  reg [PW-1:0] prod_re_s5, prod_im_s5;
+  reg [PW-1:0] bias_re_s6, bias_im_s6;
+  wire [PW-1:0] round_bit = {{(PW - 1) {1'b0}}, 1'b1} << (shift_s5 - 1'b1);
 
   always @(posedge clk) begin
-    prod_re_s5 <= m1 + m3;
-    prod_im_s5 <= m2 + m3;
+    prod_re_s5 <= {m1[2*DW], m1} + {m3[2*DW], m3};
+    prod_im_s5 <= {m2[2*DW], m2} + {m3[2*DW], m3};
     x_s5       <= x_s4;
     sb_s5      <= sb_s4;
     mode_s5    <= mode_s4;
@@ -231,16 +230,15 @@ module mdt_xsp (
   end
 
   function [DW:0] shift_sat;
-    input signed [PW-1:0] value;
+    input [PW-1:0] value;
     input [SHIFT_W-1:0] shift;
-    reg signed [PW-1:0] shifted;
+    reg [PW-1:0] shifted;
+    reg [PW-1:DW-1] top;
     begin
-      shifted = value >>> shift;
-      if (shifted > $signed({{(PW - DW + 1) {1'b0}}, {(DW - 1) {1'b1}}}))
-        shift_sat = {1'b1, 1'b0, {(DW - 1) {1'b1}}};
-      else if (shifted < $signed({{(PW - DW + 1) {1'b1}}, {(DW - 1) {1'b0}}}))
-        shift_sat = {1'b1, 1'b1, {(DW - 1) {1'b0}}};
-      else shift_sat = {1'b0, shifted[DW-1:0]};
+      shifted = $unsigned($signed(value) >>> shift);
+      top = shifted[PW-1:DW-1];
+      if ((&top) | ~(|top)) shift_sat = {1'b0, shifted[DW-1:0]};
+      else shift_sat = {1'b1, shifted[PW-1], {(DW - 1) {~shifted[PW-1]}}};
     end
   endfunction
 

@@ -67,10 +67,11 @@ def main():
         "    case (rom_index)",
     ]
     for u, (cos_val, sin_val) in enumerate(table):
+        # laid out as verible-verilog-format leaves it
         lines.append(
-            "      9'd%-3d: {rom_cos, rom_sin, rom_sum, rom_diff} = "
-            "{17'd%-5d, 17'd%-5d, 17'd%-5d, 17'd%-5d};"
-            % (u, cos_val, sin_val, cos_val + sin_val, cos_val - sin_val))
+            "      %-9s{rom_cos, rom_sin, rom_sum, rom_diff} = "
+            "{17'd%d, 17'd%d, 17'd%d, 17'd%d};"
+            % ("9'd%d:" % u, cos_val, sin_val, cos_val + sin_val, cos_val - sin_val))
     lines += [
         "      default: {rom_cos, rom_sin, rom_sum, rom_diff} = "
         "{17'd0, 17'd0, 17'd0, 17'd0};",

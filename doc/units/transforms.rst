@@ -112,16 +112,29 @@ mdt_fiv      k + L odd and k >= 1           on the input of stage s_j
 ============ ============================== ==================================
 
 The slot position is s_j = 2j + 1 for odd L and s_j = 2j + 2 for even L. A
-slot is active when s_j + 2 <= L. The resulting sequences are listed in the
-following table (II marks a type II stage, W a twiddle slot).
+slot is active when s_j + 2 <= L. The resulting forward sequences are listed
+in the following table (II marks a type II stage, W a twiddle slot).
 
 ====== =====================================================================
-N      mdt_ffw sequence (mdt_fiv runs the mirror image)
+N      mdt_ffw sequence
 ====== =====================================================================
 2,048  10, 9 II, W, 8, 7 II, W, 6, 5 II, W, 4, 3 II, W, 2, 1 II, W, 0
 1,024  9, 8 II, W, 7, 6 II, W, 5, 4 II, W, 3, 2 II, W, 1, 0 II
 512    8, 7 II, W, 6, 5 II, W, 4, 3 II, W, 2, 1 II, W, 0
 256    7, 6 II, W, 5, 4 II, W, 3, 2 II, W, 1, 0 II
+====== =====================================================================
+
+The inverse sequences follow from the same rules and are listed in the
+following table. They are not the forward sequences read backwards, because
+the type II stages of the inverse sit on the other parity.
+
+====== =====================================================================
+N      mdt_fiv sequence
+====== =====================================================================
+2,048  0, W, 1, 2 II, W, 3, 4 II, W, 5, 6 II, W, 7, 8 II, W, 9, 10 II
+1,024  0, 1 II, W, 2, 3 II, W, 4, 5 II, W, 6, 7 II, W, 8, 9 II
+512    0, W, 1, 2 II, W, 3, 4 II, W, 5, 6 II, W, 7, 8 II
+256    0, 1 II, W, 2, 3 II, W, 4, 5 II, W, 6, 7 II
 ====== =====================================================================
 
 For odd L the final forward stage 0 (first inverse stage 0) is a plain
@@ -133,17 +146,18 @@ radix-2 stage.
 Each stage, and each twiddle slot, keeps a position count p: a valid sample
 with ``first`` set has p = 0, every other valid sample has the previous
 sample's p plus one (modulo 2,048). p is counted on the stage's own input
-stream. A stage keeps the last D samples it has received. Let m be the
-sample received exactly D valid samples before the current input x (with
-its side-band), and let bit k of p select the phase.
+stream and is 0 for the first sample after reset. A stage keeps the last D
+samples it has received. Let m be the sample received exactly D valid
+samples before the current input x (with its side-band), and let bit k of p
+select the phase.
 
 Fill phase (p bit k = 0): the output is m unchanged, and x is kept
 unchanged.
 
 Compute phase (p bit k = 1): the operand b is x, or the rotated r(x) in a
 type II stage when the rotation condition holds. The output is R(m + b) and
-R(m - b) is kept in place of x. The sums are formed exactly in 19 bits. The
-rotation is given in the following table.
+R(m - b) is kept in place of x. The sums are formed exactly. The rotation is
+given in the following table.
 
 ========== ========================== ===================================
 Unit       Rotation condition         r(x)
@@ -153,8 +167,10 @@ mdt_fiv    p bit (k - 1) = 1          +j x = (-x.im, x.re)
 ========== ========================== ===================================
 
 R(v) works on each component: if the stage's scale bit is set, v' =
-(v + 1) >> 1, else v' = v. Then v' is saturated to 18 bits. In the fill phase
-no rounding or saturation takes place.
+(v + 1) >> 1, else v' = v. Then v' is saturated to 18 bits. Note that a
+halved value saturates only when the exact sum is 262,143, which halves to
+131,072.
+In the fill phase no rounding or saturation takes place.
 
 The side-band of the output is that of m. The value kept carries the
 side-band of x. In the compute phase both the output and the kept value get
@@ -194,6 +210,13 @@ input ``asat`` OR the saturation.
 An inactive slot, or any slot in PULSE mode, passes the sample unchanged
 with the same latency.
 
+A slot takes the settings with every sample from the stage in front of it,
+that is, the settings of the sample that stage received when it produced
+the output. After a change of settings this differs from the rule of section
+3.1 only for the D samples that the stage still holds from the previous job.
+That job is always a flush job, so these samples are zero and the result is
+the same.
+
 3.5 Forward transform input
 ---------------------------
 
@@ -208,7 +231,7 @@ path gain of section 3.8 holds.
 ------------------------------
 
 ``mdt_xsp`` counts the position j of every valid input sample in its job
-(j = 0 for the sample with ``first``). In CODED mode:
+(j = 0 for the sample with ``first``, modulo 2,048). In CODED mode:
 
 * Template job sample: the conjugate C[j] = (X.re, -X.im) is stored, with
   the imaginary part saturated to 18 bits. The sample is not passed on
@@ -309,10 +332,13 @@ words; 16 fraction bits measured no better in the fixed-point exploration.
 7 Verification
 ==============
 
-The unit bench ``dv/unit/sdf`` drives the three units on one stream and
-compares every output with a float64 reference computed in the bench (a
-direct DFT or a circular correlation in real arithmetic). The cases are
-listed in the following table.
+The unit bench ``dv/unit/sdf`` drives the three units on one stream and a
+second ``mdt_fiv`` on its own stream. It checks the outputs in two ways: a
+float64 reference computed in the bench (a direct DFT or a circular
+correlation in real arithmetic), and the fixed-point model
+``dv/model/sdf_fixed.py``, which implements section 3 sample by sample and
+compares the dumped unit outputs bit for bit. The cases are listed in the
+following table.
 
 ============ ==================================================================
 Case         Check
@@ -329,32 +355,53 @@ lowcount     400-shot FIRST_PHOTON-like histogram, SQNR printed for the
              default and a reduced schedule, no asat
 saturate     constant full-scale histogram with all scale bits clear sets
              asat at mdt_ffw and mdt_fiv
+bitexact     every size with 20 % gaps, three settings each (reset schedule
+             on histograms, a random schedule on signed full-scale data that
+             saturates, PULSE mode): template job, two data jobs and a flush
+             through the chain, and two complex blocks and a flush through the
+             stand-alone ``mdt_fiv``; every output sample of ``mdt_ffw``,
+             ``mdt_xsp`` and both ``mdt_fiv`` equals the model, side-band
+             included
+reset_mid    reset in the middle of a data job with samples in every unit,
+             no output valid in reset, then a clean frame from the first
+             cycle after reset, bit-exact against the model
+tpl_asat     a template job whose spectrum saturates marks every product of
+             the next data job with asat, and a clean template job of the
+             next frame clears it; bit-exact against the model
 ============ ==================================================================
 
-mdt_fiv is checked only through the chain (delay and sqnr), not alone.
+The model does not cover two cases that depend on cycle timing rather than
+on the sample stream: the slot conflict of section 4 and a change of L
+between frames without a reset. Both affect flush samples only. The
+size_change case covers the second against the float64 reference.
 
 8 Results
 =========
 
 The following table gives the correlation SQNR measured by ``make sdf-sqnr``
-(worst of three histograms per size, 256-chip random binary template).
+(worst of three histograms per size, 256-chip random binary template, bench
+seed 1).
 
 ========== ================================= =================================
 N          SQNR, fwd 0x5FF, inv 0x180, xsp 11  target
 ========== ================================= =================================
-256        64.1 dB                           55 dB
-512        59.5 dB                           55 dB
-1,024      61.1 dB                           55 dB
-2,048      62.4 dB                           55 dB
+256        67.2 dB                           55 dB
+512        58.7 dB                           55 dB
+1,024      68.0 dB                           55 dB
+2,048      54.8 dB (target missed)           55 dB
 ========== ================================= =================================
 
-The fixed-point exploration of the same schedule over other random draws
-gave 53.5 to 67.9 dB at 2,048 points, so the target is met only with a
-margin of a few dB and not on every draw at that size.
+The target is missed at 2,048 points on this draw, and ``sdf.sqnr`` fails
+for that reason. Other draws of the same schedule gave 53.5 to 67.9 dB at
+2,048 points, so the reset schedule meets the target at that size only on
+some histograms.
 
 On the low-count histogram (2,048 bins, 0.003 photons a bin, a 50-photon
-echo, U12.4) ``make sdf-sqnr`` measured -11.8 dB with the default schedule
-and -2.8 dB with fwd 0x0FF, inv 0x180, xsp 5. The template job shares
+echo, U12.4) ``make sdf-sqnr`` measured -13.9 dB with the default schedule
+and -3.0 dB with fwd 0x0FF, inv 0x180, xsp 5. The template job shares
 CFG_SCALE_FWD with the data, and the template needs about eight halvings
 at 2,048 points, which leaves a histogram of a few counts below one LSB.
 No single forward schedule serves both.
+
+``sdf.bitexact`` compared 12 runs (135,315 output samples) with the model
+without a mismatch.

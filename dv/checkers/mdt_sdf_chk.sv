@@ -21,6 +21,26 @@ module mdt_sdf_bf_chk (
 
 endmodule
 
+module mdt_sdf_tw_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       up_use,
+    input logic       dn_want,
+    input logic [1:0] dn_job
+);
+
+  `include "mdt_defs.vh"
+
+  // both positions want the multiplier only while a frame of the other
+  // parity drains, and the sample that then skips its twiddle is a flush zero
+  a_conflict_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) up_use && dn_want |-> dn_job == MDT_JOB_FLUSH);
+
+  c_conflict :
+  cover property (@(posedge clk) disable iff (!rst_n) up_use && dn_want);
+
+endmodule
+
 module mdt_xsp_chk (
     input logic clk,
     input logic rst_n,
@@ -40,6 +60,14 @@ bind mdt_sdf_bf mdt_sdf_bf_chk u_chk (
     .wr_now   (fb_wr_now),
     .wr_pend_q(fb_wr_held),
     .wr_ready (fb_wr_ready)
+);
+
+bind mdt_sdf_tw mdt_sdf_tw_chk u_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .up_use (up_use),
+    .dn_want(dn_want),
+    .dn_job (tw_dn_in_sb[MDT_SB_JOB_LSB+:2])
 );
 
 bind mdt_xsp mdt_xsp_chk u_chk (

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_mdt_sdf.sv : mdt_ffw, mdt_xsp and mdt_fiv against float64 models
+// tb_mdt_sdf.sv : mdt_ffw, mdt_xsp and mdt_fiv against float and bit-exact models
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -69,6 +69,27 @@ module tb_mdt_sdf;
       .fiv_sb   (fiv_sb)
   );
 
+  // Stand-alone inverse transform for the bit-exact case
+  logic solo_valid;
+  logic [DW-1:0] solo_re, solo_im;
+  logic [SW-1:0] solo_sb;
+  wire solo_out_valid;
+  wire [DW-1:0] solo_out_data;
+  wire [SW-1:0] solo_out_sb;
+
+  mdt_fiv u_fiv_solo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .xsp_valid(solo_valid),
+      .xsp_re   (solo_re),
+      .xsp_im   (solo_im),
+      .xsp_sb   (solo_sb),
+      .sch_snap (sch_snap),
+      .fiv_valid(solo_out_valid),
+      .fiv_data (solo_out_data),
+      .fiv_sb   (solo_out_sb)
+  );
+
   int errors = 0;
   int cycle = 0;
   always @(posedge clk) begin
@@ -131,6 +152,29 @@ module tb_mdt_sdf;
     send_job(MDT_JOB_FLUSH, slot, 0, zeros.size(), zeros);
   endtask
 
+  task automatic send_solo_job(input int job, input int slot, input int chan, input int n,
+                               input int re[], input int im[]);
+    for (int i = 0; i < n; i++) begin
+      while (gap_pct > 0 && $urandom_range(
+          99
+      ) < gap_pct) begin
+        solo_valid <= 1'b0;
+        @(posedge clk);
+      end
+      solo_valid <= 1'b1;
+      solo_re <= re[i][DW-1:0];
+      solo_im <= im[i][DW-1:0];
+      solo_sb <= '0;
+      solo_sb[MDT_SB_FIRST] <= (i == 0);
+      solo_sb[MDT_SB_LAST] <= (i == n - 1);
+      solo_sb[MDT_SB_CHAN_LSB+:4] <= chan[3:0];
+      solo_sb[MDT_SB_JOB_LSB+:2] <= job[1:0];
+      solo_sb[MDT_SB_SNAP] <= slot[0];
+      @(posedge clk);
+    end
+    solo_valid <= 1'b0;
+  endtask
+
   // --------------------------------------------------------------------------
   // Output capture, one record per job seen at the output
   // --------------------------------------------------------------------------
@@ -180,6 +224,88 @@ module tb_mdt_sdf;
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Dumps for the bit-exact model
+  // --------------------------------------------------------------------------
+  int fd_ffw_in = 0, fd_ffw_out = 0, fd_xsp_out = 0, fd_fiv_out = 0;
+  int fd_solo_in = 0, fd_solo_out = 0;
+
+  function automatic int value(input logic [DW-1:0] word);
+    return int'($signed(word));
+  endfunction
+
+  always @(posedge clk) begin
+    if (fd_ffw_in != 0 && fir_valid) $fdisplay(fd_ffw_in, "%0d %0d", value(fir_data), fir_sb);
+    if (fd_ffw_out != 0 && ffw_valid)
+      $fdisplay(fd_ffw_out, "%0d %0d %0d", value(ffw_re), value(ffw_im), ffw_sb);
+    if (fd_xsp_out != 0 && xsp_valid)
+      $fdisplay(fd_xsp_out, "%0d %0d %0d", value(xsp_re), value(xsp_im), xsp_sb);
+    if (fd_fiv_out != 0 && fiv_valid) $fdisplay(fd_fiv_out, "%0d %0d", value(fiv_data), fiv_sb);
+    if (fd_solo_in != 0 && solo_valid)
+      $fdisplay(fd_solo_in, "%0d %0d %0d", value(solo_re), value(solo_im), solo_sb);
+    if (fd_solo_out != 0 && solo_out_valid)
+      $fdisplay(fd_solo_out, "%0d %0d", value(solo_out_data), solo_out_sb);
+  end
+
+  // No unit may present a sample while it is in reset. Checked from the
+  // second edge in reset, because the first reset at time zero has no
+  // falling edge and takes effect at the first clock.
+  logic rst_seen_q = 1'b1;
+  always @(posedge clk) begin
+    rst_seen_q <= rst_n;
+    if (!rst_n && !rst_seen_q && (ffw_valid || xsp_valid || fiv_valid || solo_out_valid))
+      fail("output valid during reset");
+  end
+
+  task automatic open_dump(input string folder, input string run, input string kind, output int fd);
+    fd = $fopen({folder, "/", run, ".", kind}, "w");
+    if (fd == 0) fail($sformatf("cannot write %s/%s.%s", folder, run, kind));
+  endtask
+
+  task automatic open_run(input string folder, input string run, input bit chain, input bit solo);
+    int fd;
+    open_dump(folder, run, "snap", fd);
+    for (int slot = 0; slot < 2; slot++) begin
+      logic [MDT_SNAP_W-1:0] snap = sch_snap[slot*MDT_SNAP_W+:MDT_SNAP_W];
+      $fdisplay(fd, "%0d %0d %0d %0d %0d", snap[MDT_CFG_SIZE_LSB+:MDT_SIZE_W],
+                snap[MDT_CFG_MODE_LSB+MDT_MODE_CODED], snap[MDT_CFG_SFWD_LSB+:MDT_SCALE_W],
+                snap[MDT_CFG_SINV_LSB+:MDT_SCALE_W], snap[MDT_CFG_XSHIFT_LSB+:MDT_XSHIFT_W]);
+    end
+    $fclose(fd);
+    if (chain) begin
+      open_dump(folder, run, "ffw_in", fd_ffw_in);
+      open_dump(folder, run, "ffw_out", fd_ffw_out);
+      open_dump(folder, run, "xsp_out", fd_xsp_out);
+      open_dump(folder, run, "fiv_out", fd_fiv_out);
+    end
+    if (solo) begin
+      open_dump(folder, run, "solo_in", fd_solo_in);
+      open_dump(folder, run, "solo_out", fd_solo_out);
+    end
+  endtask
+
+  task automatic close_run();
+    if (fd_ffw_in != 0) $fclose(fd_ffw_in);
+    if (fd_ffw_out != 0) $fclose(fd_ffw_out);
+    if (fd_xsp_out != 0) $fclose(fd_xsp_out);
+    if (fd_fiv_out != 0) $fclose(fd_fiv_out);
+    if (fd_solo_in != 0) $fclose(fd_solo_in);
+    if (fd_solo_out != 0) $fclose(fd_solo_out);
+    {fd_ffw_in, fd_ffw_out, fd_xsp_out, fd_fiv_out, fd_solo_in, fd_solo_out} = '0;
+  endtask
+
+  // The model prints one line per run and a summary; any mismatch fails
+  task automatic run_model(input string folder);
+    int rc;
+`ifdef SDF_MODEL
+    rc = $system({"python3 ", `SDF_MODEL, " ", folder});
+`else
+    rc = -1;
+    $display("bit-exact model path not defined at build time");
+`endif
+    if (rc != 0) fail($sformatf("bit-exact comparison of %s failed (status %0d)", folder, rc));
+  endtask
 
   // --------------------------------------------------------------------------
   // Float64 references
@@ -273,6 +399,10 @@ module tb_mdt_sdf;
     fir_valid = 1'b0;
     fir_data = '0;
     fir_sb = '0;
+    solo_valid = 1'b0;
+    solo_re = '0;
+    solo_im = '0;
+    solo_sb = '0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -492,9 +622,173 @@ module tb_mdt_sdf;
     $display("  saturated histogram with schedule 0: asat set at ffw and fiv");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Bit-exact cases against dv/model/sdf_fixed.py
+  // --------------------------------------------------------------------------
+  function automatic void random_block(input int n, input int bits, output int data[]);
+    data = new[n];
+    foreach (data[i]) data[i] = $signed($urandom()) >>> (32 - bits);
+  endfunction
+
+  // Template job and two data jobs through the chain, two complex blocks
+  // through the stand-alone mdt_fiv, all from reset
+  task automatic bitexact_run(input string folder, input int code, input int variant);
+    int n = 256 << code;
+    int sfwd = SFWD_DEF, sinv = SINV_DEF, xsh = XSH_DEF;
+    bit coded = (variant != 2);
+    int tpl[], d1[], d2[], s1_re[], s1_im[], s2_re[], s2_im[], zeros[];
+    reset_dut();
+    if (variant == 1) begin
+      sfwd = $urandom_range(11'h7FF);
+      sinv = $urandom_range(11'h7FF);
+      xsh  = $urandom_range(31);
+    end
+    set_snap(0, code, coded, sfwd, sinv, xsh);
+    set_snap(1, code, coded, sfwd, sinv, xsh);
+    tpl = new[n];
+    foreach (tpl[i]) tpl[i] = (i < MDT_TPL_LEN) ? ($signed($urandom()) >>> 16) : 0;
+    if (variant == 0) begin
+      histogram(n, 0, d1);
+      histogram(n, 0, d2);
+      random_block(n, 13, s1_re);
+      random_block(n, 13, s1_im);
+    end else begin
+      random_block(n, DW, d1);
+      random_block(n, DW, d2);
+      random_block(n, DW, s1_re);
+      random_block(n, DW, s1_im);
+    end
+    random_block(n, 16, s2_re);
+    random_block(n, 16, s2_im);
+    zeros = new[2 * (n - 1) + 16];
+    foreach (zeros[i]) zeros[i] = 0;
+    open_run(folder, $sformatf("n%0d_v%0d", n, variant), 1'b1, 1'b1);
+    fork
+      begin
+        if (coded) send_job(MDT_JOB_TPL, 0, 0, n, tpl);
+        send_job(MDT_JOB_DATA, 0, 1, n, d1);
+        send_job(MDT_JOB_DATA, 0, 2, n, d2);
+        send_flush(0, n);
+      end
+      begin
+        send_solo_job(MDT_JOB_DATA, 0, 1, n, s1_re, s1_im);
+        send_solo_job(MDT_JOB_DATA, 0, 2, n, s2_re, s2_im);
+        send_solo_job(MDT_JOB_FLUSH, 0, 0, zeros.size(), zeros, zeros);
+      end
+    join
+    drain(400);
+    close_run();
+  endtask
+
+  // Every size: default schedule on histograms, random schedule on signed
+  // full-scale data (saturating), and delay mode
+  task automatic case_bitexact();
+    void'($system("rm -rf bitexact && mkdir -p bitexact"));
+    gap_pct = 20;
+    for (int code = 0; code < 4; code++)
+      for (int variant = 0; variant < 3; variant++) bitexact_run("bitexact", code, variant);
+    run_model("bitexact");
+  endtask
+
+  // Reset in mid-traffic, then a clean frame from the first cycle after reset
+  task automatic case_reset_mid();
+    void'($system("rm -rf reset_mid && mkdir -p reset_mid"));
+    gap_pct = 10;
+    for (int c = 0; c < 2; c++) begin
+      int code = c == 0 ? 3 : 0;
+      int n = 256 << code;
+      int tpl[], d[];
+      reset_dut();
+      set_snap(0, code, 1'b1, SFWD_DEF, SINV_DEF, XSH_DEF);
+      set_snap(1, code, 1'b1, SFWD_DEF, SINV_DEF, XSH_DEF);
+      binary_template(tpl);
+      tpl = new[n] (tpl);
+      for (int i = MDT_TPL_LEN; i < n; i++) tpl[i] = 0;
+      histogram(n, 0, d);
+      fork
+        begin
+          send_job(MDT_JOB_TPL, 0, 0, n, tpl);
+          send_job(MDT_JOB_DATA, 0, 1, n, d);
+        end
+        begin
+          repeat (n + n / 2 + 37) @(posedge clk);
+        end
+      join_any
+      disable fork;
+
+      // Reset lands between clock edges while mdt_ffw and mdt_xsp hold samples
+      #3 rst_n = 1'b0;
+      fir_valid = 1'b0;
+      repeat (4) @(posedge clk);
+      #3 rst_n = 1'b1;
+      if (ffw_valid || xsp_valid || fiv_valid) fail("output valid right after reset");
+
+      // The template job starts on the first edge after reset
+      open_run("reset_mid", $sformatf("n%0d", n), 1'b1, 1'b0);
+      histogram(n, 0, d);
+      gap_pct = 0;
+      send_job(MDT_JOB_TPL, 0, 0, n, tpl);
+      gap_pct = 10;
+      send_job(MDT_JOB_DATA, 0, 3, n, d);
+      send_flush(0, n);
+      drain(300);
+      close_run();
+    end
+    run_model("reset_mid");
+  endtask
+
+  // A template job that saturates marks every later product until the next
+  // clean template job
+  task automatic case_tpl_asat();
+    int n = 256;
+    int hot[], clean[], quiet[], d[];
+    gap_pct = 5;
+    void'($system("rm -rf tpl_asat && mkdir -p tpl_asat"));
+    reset_dut();
+    set_snap(0, 0, 1'b1, 'h000, SINV_DEF, XSH_DEF);
+    set_snap(1, 0, 1'b1, SFWD_DEF, SINV_DEF, XSH_DEF);
+    hot = new[n];
+    foreach (hot[i]) hot[i] = (i < MDT_TPL_LEN) ? 32767 : 0;
+    quiet = new[n];
+    foreach (quiet[i]) quiet[i] = $urandom_range(15);
+    binary_template(clean);
+    clean = new[n] (clean);
+    histogram(n, 0, d);
+    open_run("tpl_asat", "n256", 1'b1, 1'b0);
+    send_job(MDT_JOB_TPL, 0, 0, n, hot);
+    send_job(MDT_JOB_DATA, 0, 1, n, quiet);
+    send_flush(0, n);
+    send_job(MDT_JOB_TPL, 1, 0, n, clean);
+    send_job(MDT_JOB_DATA, 1, 2, n, d);
+    send_flush(1, n);
+    drain(300);
+    close_run();
+    if (ffw_blocks.size() < 4) fail("tpl_asat: blocks missing at the mdt_ffw output");
+    if (!ffw_blocks[0].asat) fail("tpl_asat: saturating template spectrum without asat");
+    if (ffw_blocks[1].asat) fail("tpl_asat: quiet data block saturated in mdt_ffw");
+    if (fiv_blocks.size() < 2) fail("tpl_asat: data blocks missing at the mdt_fiv output");
+    foreach (fiv_blocks[b]) begin
+      int marked = 0;
+      foreach (fiv_blocks[b].sb[i]) marked += fiv_blocks[b].sb[i][MDT_SB_ASAT];
+      $display("  tpl_asat block %0d (channel %0d): %0d of %0d samples carry asat", b,
+               fiv_blocks[b].chan, marked, fiv_blocks[b].sb.size());
+      if (fiv_blocks[b].job == MDT_JOB_DATA && fiv_blocks[b].chan == 1 && marked != n)
+        fail("tpl_asat: product after a saturated template without asat");
+      if (fiv_blocks[b].job == MDT_JOB_DATA && fiv_blocks[b].chan == 2 && marked != 0)
+        fail("tpl_asat: asat kept after a clean template job");
+    end
+    run_model("tpl_asat");
+  endtask
+
   initial begin
     string test;
+    int seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "ffw";
+
+    // Seed the stimulus here so that the draws of a case do not move when
+    // the bench gains state (random initial values use the same generator)
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
     void'($value$plusargs("sfwd=%h", SFWD_DEF));
     void'($value$plusargs("sinv=%h", SINV_DEF));
     void'($value$plusargs("xshift=%d", XSH_DEF));
@@ -509,6 +803,9 @@ module tb_mdt_sdf;
       "sqnr": case_sqnr();
       "lowcount": case_lowcount();
       "saturate": case_saturate();
+      "bitexact": case_bitexact();
+      "reset_mid": case_reset_mid();
+      "tpl_asat": case_tpl_asat();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (errors == 0) $display("TEST PASSED");

@@ -8,10 +8,14 @@ SDF_RTL := rtl/mdt_twiddle_rom.v rtl/mdt_sdf_dly.v rtl/mdt_sdf_bf.v rtl/mdt_sdf_
 BENCHES  += sdf
 sdf_TOP  := tb_mdt_sdf
 sdf_SRCS := $(COMMON_RTL) $(SDF_RTL) dv/checkers/mdt_sdf_chk.sv dv/unit/sdf/tb_mdt_sdf.sv
+sdf_FLAGS := -DSDF_MODEL='"$(CURDIR)/dv/model/sdf_fixed.py"'
 
-TESTS += sdf.ffw sdf.gaps sdf.size_change sdf.delay sdf.sqnr sdf.lowcount sdf.saturate
+TESTS += sdf.ffw sdf.gaps sdf.size_change sdf.delay sdf.sqnr sdf.lowcount sdf.saturate \
+         sdf.bitexact sdf.reset_mid sdf.tpl_asat
 
 .PHONY: sdf-sqnr
 sdf-sqnr: bench-sdf
-	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" sdf.sqnr sdf.lowcount
-	@grep -h "^SQNR" $(BUILD)/logs/sdf.sqnr.log $(BUILD)/logs/sdf.lowcount.log
+	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" sdf.sqnr sdf.lowcount; rc=$$?; \
+	  grep -h "^SQNR" $(BUILD)/logs/sdf.sqnr.log $(BUILD)/logs/sdf.lowcount.log \
+	    || { echo "SQNR summary missing"; rc=1; }; \
+	  exit $$rc
