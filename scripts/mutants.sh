@@ -43,14 +43,17 @@ OPS
 draw() {
   local unit=$1 count=$2 class=$3 seed=${4:-mdt}
   local next
-  next=$(($(grep -c . "$table" 2> /dev/null || echo 1)))
+  next=$(($(grep -vc '^#' "$table" 2> /dev/null || true) + 1))
   for file in $(unit_files "$unit"); do
     [ -f "$file" ] || { echo "missing $file" >&2; exit 2; }
   done
   # Candidate lines: code lines holding an operator of the class
   local candidates
   candidates=$(for file in $(unit_files "$unit"); do
-    grep -n '' "$file" | grep -v '^[0-9]*:\s*//' | while IFS= read -r entry; do
+    # Skip comments, resets, loops, declarations, port hookups and replications
+    grep -n '' "$file" | grep -v '^[0-9]*:\s*//' |
+      grep -Ev 'rst_n|for \(|localparam|parameter|^[0-9]+:\s*\.[A-Za-z_]+\s*\(|\{\(|\$clog2' |
+      while IFS= read -r entry; do
       line_no=${entry%%:*}
       text=${entry#*:}
       while IFS=$'\t' read -r pattern replacement op_class; do
