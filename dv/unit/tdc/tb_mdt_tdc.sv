@@ -8,6 +8,14 @@ module tb_mdt_tdc;
 
   import mdt_dv_pkg::*;
 
+  // Bench-local xorshift draw, one state word per stream
+  function automatic int rng_below(inout longint unsigned state, input int limit);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return (limit <= 0) ? 0 : int'(state % longint'(limit));
+  endfunction
+
   localparam int NC = 16;
   localparam int WATCHDOG = 600000;
   localparam int EVENT_TO_FIFO = 3;
