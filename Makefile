@@ -123,6 +123,12 @@ formal-sch:
 	cd dv/formal/sch && for t in bmc prove cover; do \
 	  sby -f -d $(abspath $(BUILD))/formal/sch_$$t mdt_sch_own.sby $$t || exit 1; done
 
+formal-hst:
+	cd dv/formal/hst && for t in prove cover; do \
+	  sby -f -d $(abspath $(BUILD))/formal/hst_$$t mdt_hst_merge.sby $$t || exit 1; done
+
+formal: formal-hst formal-sch
+
 # ----------------------------------------------------------------------------
 # Flow (outside CI)
 # ----------------------------------------------------------------------------

@@ -140,6 +140,8 @@ holds its value from that frame's closure until the next frame on b starts.
 The first ``hst_rd_valid`` follows ``sch_rd_start`` by at most four cycles.
 A new start for a lane may be issued from the cycle of that lane's
 ``hst_rd_last`` on. The two lanes never read the same channel.
+``hst_rd_done`` is high in the cycle of ``hst_rd_last``, and the last clear
+write went three cycles earlier.
 
 4.3 mdt_seq
 -----------
