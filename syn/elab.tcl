@@ -1,7 +1,6 @@
 # ============================================================================
 # elab.tcl : Yosys structural checks of the shipped build
 # ============================================================================
-yosys -import
 
 set file_list {}
 set fh [open rtl/mdt_top.f r]
@@ -12,13 +11,13 @@ foreach line [split [read $fh] "\n"] {
 close $fh
 
 # Behavioural RAM models keep the check independent of the macro views
-read_slang -D MDT_RAM_MODEL -I rtl/include --top mdt_top {*}$file_list
-hierarchy -check -top mdt_top
-proc
-flatten
-opt_clean -purge
+yosys read_slang -D MDT_RAM_MODEL -I rtl/include --top mdt_top {*}$file_list
+yosys hierarchy -check -top mdt_top
+yosys proc
+yosys flatten
+yosys opt_clean -purge
 
 # No latch, no loop, no undriven or multiply driven net
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
-check -assert -noinit
-log "ELAB CLEAN"
+yosys select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
+yosys check -assert -noinit
+yosys log "ELAB CLEAN"
