@@ -266,7 +266,7 @@ range       82:64     range in bins, U11.8 (1/256 bin)
 amplitude   113:96    correlation value at the peak, signed
 =========== ========= ======================================================
 
-The flags mean: EDGE, the peak is at lag 0 or, in PULSE mode, above N - 16,
+The flags mean: EDGE, the peak is at lag 0, at lag N - 1 or, in PULSE mode, above N - 16,
 and is not interpolated; HSAT, a bin of the channel's histogram was at 4,095;
 CLAMP, the pile-up correction reached a zero denominator and later bins are
 dead; ASAT, an arithmetic stage saturated on the channel's data; NOTPL, a
@@ -333,8 +333,9 @@ CODED mode computes the circular correlation with the template over N bins,
 y[k] = sum over n of t[n] x[(n + k) mod N], through a forward transform, a
 product with the conjugate template spectrum and an inverse transform.
 
-Peaks are local maxima above the threshold T = G (b W1 + k sqrt(b W2 S /
-D_s)), where b is the background, W1 and W2 are the sum and the sum of squares
+Peaks are local maxima above the threshold T = G (b W1 + 4 k sqrt(b W2 S /
+D_s)), where b is the background in U12.4 units (the factor 4 makes k count
+Poisson standard deviations of counts), W1 and W2 are the sum and the sum of squares
 of the FIR coefficients or the template, k = CFG_PK_K, D_s is the armed-shot
 count at the end of the segment under the filter window (S in MULTI_EVENT
 mode), and G is the known power-of-two gain of the path. Of two maxima closer

@@ -1,0 +1,607 @@
+// ============================================================================
+// tb_pk_cases.svh : mdt_pk directed, random and float cases
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Random settings and data
+// ----------------------------------------------------------------------------
+function automatic longint rand_bits(int max_bits);
+  int bits = $urandom_range(0, max_bits);
+  longint value = {$urandom(), $urandom()};
+  if (bits == 0) return 0;
+  return value & ((64'd1 << bits) - 1);
+endfunction
+
+function automatic pk_snap_t snap_random(int size);
+  pk_snap_t snap = snap_default(size);
+  snap.coded = $urandom_range(0, 1);
+  snap.shots = $urandom_range(1, 4095);
+  snap.pkk   = $urandom_range(0, 255);
+  snap.pksep = ($urandom_range(0, 9) == 0) ? $urandom_range(1, 255) : $urandom_range(1, 24);
+  if ($urandom_range(0, 1)) begin
+    snap.sfwd   = $urandom_range(0, 2047);
+    snap.sinv   = $urandom_range(0, 2047);
+    snap.xshift = $urandom_range(0, 31);
+    snap.fshift = $urandom_range(0, 31);
+  end else begin
+    snap.sfwd   = 'h7FF;
+    snap.sinv   = $urandom_range(0, 3);
+    snap.xshift = $urandom_range(8, 20);
+    snap.fshift = $urandom_range(2, 12);
+  end
+  return snap;
+endfunction
+
+function automatic pk_job job_random(int chan);
+  pk_job job = job_default(chan);
+  pk_snap_t snap = frames[frames.size()-1];
+  int nbins = job.data.size();
+  int n = 8 + snap.size;
+  int d = snap.shots;
+  int noise = $urandom_range(1, 3000);
+  pk_thr_t thr;
+  job.bg = rand_bits(20);
+  job.w1 = rand_bits(23);
+  if ($urandom_range(0, 3) == 0) job.w1 = -job.w1;
+  job.w2 = rand_bits(40);
+  job.len = ($urandom_range(0, 19) == 0) ? 0 : $urandom_range(1, 256);
+  job.hsat = ($urandom_range(0, 7) == 0);
+  job.clamp = ($urandom_range(0, 7) == 0);
+  job.clamp_bin = $urandom_range(0, nbins - 1);
+  job.dead = ($urandom_range(0, 5) == 0);
+  job.first_dead = $urandom_range(0, nbins - 1);
+  job.nobg = ($urandom_range(0, 19) == 0);
+  for (int s = 0; s < 16; s++) begin
+    if ($urandom_range(0, 2) == 0) d = d - $urandom_range(0, d);
+    job.dseg[s] = d;
+  end
+  thr = m_thresholds(snap, job);
+  for (int k = 0; k < nbins; k++) begin
+    int reach = k + ((snap.coded ? ((job.len == 0) ? 1 : job.len) : 16)) - 1;
+    int base;
+    if (reach > nbins - 1) reach = nbins - 1;
+    base = thr.thr[reach>>(n-4)];
+    if (base >= DATA_MAX - 10 || base <= DATA_MIN + 10) base = $urandom_range(0, 20000) - 10000;
+    job.data[k] = clamp_data(longint'(base) + $urandom_range(0, 2 * noise) - noise);
+    job.asat[k] = ($urandom_range(0, 999) == 0);
+  end
+  // full-scale samples now and then
+  if ($urandom_range(0, 4) == 0) begin
+    repeat (4) job.data[$urandom_range(0, nbins-1)] = ($urandom_range(0, 1)) ? DATA_MAX : DATA_MIN;
+  end
+  return job;
+endfunction
+
+// Samples a few steps around the threshold, so that ties and equality with
+// the threshold are common
+function automatic void coarsen(pk_job job);
+  pk_snap_t snap = frames[job.frame_index];
+  pk_thr_t thr = m_thresholds(snap, job);
+  int n = 8 + snap.size;
+  int nbins = job.data.size();
+  int win = snap.coded ? ((job.len == 0) ? 1 : job.len) : 16;
+  for (int k = 0; k < nbins; k++) begin
+    int reach = k + win - 1;
+    if (reach > nbins - 1) reach = nbins - 1;
+    job.data[k] = clamp_data(longint'(thr.thr[reach>>(n-4)]) + $urandom_range(0, 5) - 2);
+  end
+endfunction
+
+task automatic random_frames(int size, int frame_count, int chans_min, int chans_max);
+  for (int f = 0; f < frame_count; f++) begin
+    int chans = $urandom_range(chans_min, chans_max);
+    pk_snap_t snap = snap_random(size);
+    snap.notpl = snap.coded && ($urandom_range(0, 7) == 0);
+    new_frame(snap);
+    for (int c = 0; c < chans; c++) add_job(job_random(c));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Float range accuracy
+// ----------------------------------------------------------------------------
+function automatic real gauss();
+  real u1 = ($urandom_range(1, 1000000)) / 1000001.0;
+  real u2 = ($urandom_range(0, 1000000)) / 1000001.0;
+  return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+endfunction
+
+task automatic float_case();
+  real samples[$];
+  int base[$];
+  real truth[$];
+  int detections = 0;
+  int misses = 0;
+  int lost = 0;
+  int rec_index = 0;
+  real worst = 0.0;
+  for (int f = 0; f < 24; f++) begin
+    pk_snap_t snap = snap_default(f % 4);
+    snap.pksep = 8;
+    new_frame(snap);
+    for (int c = 0; c < 16; c++) begin
+      pk_job job = job_default(c);
+      int nbins = job.data.size();
+      int index = jobs.size();
+      real amp = 2000.0 + $urandom_range(0, 58000);
+      real snr = 10.0 + $urandom_range(0, 300) / 10.0;
+      real width = 1.0 + $urandom_range(0, 300) / 100.0;
+      real centre = 20.0 + $urandom_range(0, (nbins - 60) * 100) / 100.0;
+      bit triangle = (c % 4 == 3);
+      real noise = amp / snr;
+      int thr = $rtoi(amp / 2.0);
+      job.w1 = thr * 256;
+      base.push_back(samples.size());
+      foreach (job.data[i]) begin
+        real shape;
+        real value;
+        real x = (i - centre) / width;
+        if (triangle) shape = (x < 0 ? -x : x) < 1.0 ? 1.0 - (x < 0 ? -x : x) : 0.0;
+        else shape = $exp(-0.5 * x * x);
+        value = amp * shape + noise * gauss();
+        samples.push_back(value);
+        job.data[i] = clamp_data($rtoi(value + (value >= 0 ? 0.5 : -0.5)));
+      end
+      truth.push_back(centre);
+      add_job(job);
+    end
+  end
+  run_and_check();
+
+  // Float model: strongest local maximum above the threshold, parabolic vertex
+  foreach (jobs[j]) begin
+    int nbins = jobs[j].data.size();
+    real thr_real = jobs[j].w1 / 256;
+    int best = -1;
+    real rtl_range = -1.0;
+    real best_err = 1.0e9;
+    real float_pos;
+    pk_rec_t recs[$];
+    for (int k = 1; k < nbins - 1; k++) begin
+      real a = samples[base[j]+k-1];
+      real c = samples[base[j]+k];
+      real b = samples[base[j]+k+1];
+      if (c > thr_real && c >= a && c > b && (best < 0 || c > samples[base[j]+best])) best = k;
+    end
+    if (best < 0) continue;
+    begin
+      real a = samples[base[j]+best-1];
+      real c = samples[base[j]+best];
+      real b = samples[base[j]+best+1];
+      float_pos = best + (a - b) / (2.0 * (a - 2.0 * c + b));
+    end
+    detections++;
+    m_channel(frames[jobs[j].frame_index], jobs[j], recs);
+    foreach (recs[i]) begin
+      if (recs[i].data[3:0] == 4'h1) begin
+        real r = recs[i].data[82:64] / 256.0;
+        real err = r - float_pos;
+        if (err < 0) err = -err;
+        if (err < best_err) begin
+          best_err  = err;
+          rtl_range = r;
+        end
+      end
+    end
+    if (best_err > worst) worst = best_err;
+    if (rtl_range < 0) begin
+      lost++;
+      misses++;
+      $display("  miss: job %0d no echo, float peak %0.4f (true %0.3f)", j, float_pos, truth[j]);
+    end else if (best_err > 1.0 / 16.0) begin
+      misses++;
+      $display("  miss: job %0d range %0.4f float %0.4f error %0.4f bin (true %0.3f)", j,
+               rtl_range, float_pos, best_err, truth[j]);
+    end
+  end
+  $display(
+      "  float: %0d detections at peak SNR >= 10, %0d within 1/16 bin (%0.2f %%), %0d misses, worst %0.5f bin",
+      detections, detections - misses, 100.0 * (detections - misses) / detections, misses, worst);
+  if (detections < 100) fail("too few float detections");
+  if ((detections - misses) * 100 < 99 * detections) fail("range accuracy below 99 %");
+endtask
+
+// ----------------------------------------------------------------------------
+// SNR and threshold against the formula in real arithmetic
+// ----------------------------------------------------------------------------
+task automatic formula_case();
+  int checked = 0;
+  for (int t = 0; t < 400; t++) begin
+    pk_snap_t snap = snap_random($urandom_range(0, 3));
+    pk_job job;
+    pk_thr_t thr;
+    real g;
+    real sigma_real;
+    real mean_real;
+    int e;
+    new_frame(snap);
+    job = job_random(0);
+    job.bg = $urandom_range(256, 1 << 20);
+    job.w1 = $urandom_range(1, 1 << 22);
+    job.w2 = longint'($urandom_range(1, 1 << 30)) << $urandom_range(0, 9);
+    thr = m_thresholds(snap, job);
+    e = m_gain_exp(snap);
+    g = 2.0 ** e;
+    mean_real = g * (job.bg / 256.0) * job.w1;
+    for (int s = 0; s < 16; s++) begin
+      real want;
+      real got;
+      if (job.dseg[s] == 0) continue;
+      sigma_real = 4.0 * g * $sqrt((job.bg / 256.0) * job.w2 * snap.shots / job.dseg[s]);
+      if (sigma_real < 64.0 || sigma_real > 1.0e6 || mean_real > 1.0e6) continue;
+      got = thr.sigma[s] / 256.0;
+      if (got < sigma_real * 0.99 || got > sigma_real * 1.001 + 0.01) begin
+        fail($sformatf("sigma %0.3f against %0.3f, segment %0d", got, sigma_real, s));
+      end
+      want = mean_real + snap.pkk / 16.0 * sigma_real;
+      if (want < 100000.0 && (thr.thr[s] > want + 1.0 + want * 0.01 || thr.thr[s] < want - 2.0 - want * 0.01)) begin
+        fail($sformatf("threshold %0d against %0.3f, segment %0d", thr.thr[s], want, s));
+      end
+      checked++;
+    end
+  end
+  $display("  %0d segment thresholds within 1 %% of the formula", checked);
+  if (checked < 200) fail("too few formula checks");
+  frames.delete();
+  jobs.delete();
+  frame_first_job.delete();
+endtask
+
+// ----------------------------------------------------------------------------
+// Cases
+// ----------------------------------------------------------------------------
+task automatic case_single();
+  pk_job job;
+  new_frame(snap_default(0));
+  job = job_default(3);
+  add_triangle(job, 100.3, 5000.0, 4.0);
+  add_job(job);
+  expect_lags(0, '{100});
+  run_and_check();
+endtask
+
+task automatic case_double();
+  pk_snap_t snap;
+  pk_job job;
+  snap = snap_default(0);
+  snap.pksep = 8;
+  new_frame(snap);
+  job = job_default(1);
+  add_triangle(job, 60.0, 4000.0, 3.0);
+  add_triangle(job, 65.2, 5000.0, 3.0);
+  add_triangle(job, 120.0, 5000.0, 3.0);
+  add_triangle(job, 140.4, 4000.0, 3.0);
+  add_job(job);
+  expect_lags(0, '{65, 120, 140});
+  job = job_default(2);
+  add_triangle(job, 60.0, 6000.0, 3.0);
+  add_triangle(job, 65.0, 5000.0, 3.0);
+  add_triangle(job, 70.0, 4000.0, 3.0);
+  add_triangle(job, 75.0, 7000.0, 3.0);
+  add_job(job);
+  expect_lags(1, '{60, 75});
+  run_and_check();
+endtask
+
+task automatic case_tie();
+  pk_snap_t snap;
+  pk_job job;
+  snap = snap_default(0);
+  snap.pksep = 8;
+  new_frame(snap);
+  job = job_default(4);
+  add_triangle(job, 50.0, 5000.0, 2.0);
+  add_triangle(job, 54.0, 5000.0, 2.0);
+  job.data[80] = 5000;
+  job.data[81] = 5000;
+  job.data[82] = 100;
+  add_job(job);
+  expect_lags(0, '{50, 81});
+  run_and_check();
+endtask
+
+task automatic case_many();
+  pk_job job;
+  new_frame(snap_default(0));
+  job = job_default(5);
+  for (int p = 0; p < 6; p++) add_triangle(job, 30.0 + 30 * p + 0.25 * p, 3000.0 + 500 * p, 4.0);
+  add_job(job);
+  expect_lags(0, '{30, 60, 91, 121});
+  job = job_default(6);
+  for (int p = 0; p < 127; p++) job.data[2*p+1] = 5000 - p;
+  add_job(job);
+  expect_lags(1, '{1, 5, 9, 13});
+  run_and_check();
+endtask
+
+task automatic case_edges();
+  pk_snap_t snap;
+  pk_job job;
+  new_frame(snap_default(0));
+  job = job_default(7);
+  job.data[0] = 5000;
+  job.data[1] = 3000;
+  job.data[239] = 3000;
+  job.data[240] = 4800;
+  job.data[241] = 3000;
+  job.data[249] = 3000;
+  job.data[250] = 5000;
+  job.data[251] = 3000;
+  job.data[254] = 3000;
+  job.data[255] = 5000;
+  add_job(job);
+  expect_lags(0, '{0, 240, 250, 255});
+  snap = snap_default(0);
+  snap.coded = 1;
+  snap.sfwd = 'h0F;
+  snap.xshift = 8;
+  snap.sinv = 0;
+  new_frame(snap);
+  job = job_default(8);
+  job.len = 1;
+  job.data[0] = 5000;
+  job.data[1] = 3000;
+  job.data[254] = 3000;
+  job.data[255] = 5000;
+  add_job(job);
+  expect_lags(1, '{0, 255});
+  run_and_check();
+endtask
+
+task automatic case_coded_lag();
+  pk_snap_t snap;
+  pk_job job;
+  snap = snap_default(0);
+  snap.coded = 1;
+  snap.sfwd = 'h0F;
+  snap.xshift = 8;
+  snap.sinv = 0;
+  new_frame(snap);
+  job = job_default(9);
+  job.len = 40;
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  add_triangle(job, 216.0, 5000.0, 3.0);
+  add_triangle(job, 230.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(0, '{100, 216});
+  job = job_default(10);
+  job.len = 0;
+  add_triangle(job, 230.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(1, '{230});
+  run_and_check();
+endtask
+
+task automatic case_dead();
+  pk_job job;
+  new_frame(snap_default(0));
+  job = job_default(11);
+  job.dead = 1;
+  job.first_dead = 200;
+  job.clamp = 1;
+  job.clamp_bin = 199;
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  add_triangle(job, 183.0, 5000.0, 3.0);
+  add_triangle(job, 195.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(0, '{100, 183});
+  expect_flags(0, 'h04);
+  run_and_check();
+endtask
+
+task automatic case_nobg();
+  pk_job job;
+  int no_lags[$];
+  new_frame(snap_default(0));
+  job = job_default(12);
+  job.nobg = 1;
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(0, no_lags);
+  expect_flags(0, 'h24);
+  run_and_check();
+endtask
+
+task automatic case_notpl();
+  pk_snap_t snap;
+  pk_job job;
+  int no_lags[$];
+  snap = snap_default(1);
+  snap.coded = 1;
+  snap.notpl = 1;
+  new_frame(snap);
+  job = job_default(13);
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(0, no_lags);
+  expect_flags(0, 'h10);
+  run_and_check();
+endtask
+
+task automatic case_flags();
+  pk_job job;
+  new_frame(snap_default(0));
+  job = job_default(14);
+  job.hsat = 1;
+  job.clamp = 1;
+  job.asat[77] = 1;
+  add_triangle(job, 40.0, 5000.0, 3.0);
+  add_triangle(job, 90.0, 5000.0, 3.0);
+  add_job(job);
+  expect_flags(0, 'h0E);
+  job = job_default(15);
+  job.asat[255] = 1;
+  add_triangle(job, 40.0, 5000.0, 3.0);
+  add_job(job);
+  expect_flags(1, 'h08);
+  job = job_default(0);
+  job.asat[0] = 1;
+  add_job(job);
+  expect_flags(2, 'h08);
+  job = job_default(1);
+  add_job(job);
+  expect_flags(3, 'h00);
+  job = job_default(2);
+  for (int p = 0; p < 6; p++) add_triangle(job, 10.0 + 12 * p, 5000.0, 3.0);
+  job.asat[254] = 1;
+  add_job(job);
+  expect_lags(4, '{10, 22, 34, 46});
+  expect_flags(4, 'h08);
+  run_and_check();
+endtask
+
+task automatic case_snr();
+  pk_snap_t snap;
+  pk_job job;
+  snap = snap_default(0);
+  snap.pkk = 'h30;
+  new_frame(snap);
+  for (int c = 0; c < 4; c++) begin
+    job = job_default(c);
+    job.w2 = 250000 + 187500 * c;
+    for (int s = 0; s < 16; s++) job.dseg[s] = 400 - 20 * s;
+    for (int p = 0; p < 4; p++)
+    add_triangle(job, 20.0 + 60 * p + 0.3 * c, 1010.0 + 20 * p + 7 * c, 3.0);
+    add_job(job);
+  end
+  run_and_check();
+  if (snr_mid == 0) fail("no SNR inside the U8.8 range");
+endtask
+
+task automatic case_random_256();
+
+  random_frames(0, 4, 2, 8);
+  gap_percent = 10;
+  run_and_check();
+endtask
+
+task automatic case_random_512();
+
+  random_frames(1, 3, 2, 6);
+  gap_percent = 20;
+  tpl_between = 1;
+  run_and_check();
+endtask
+
+task automatic case_random_1024();
+
+  random_frames(2, 3, 1, 4);
+  gap_percent = 5;
+  run_and_check();
+endtask
+
+task automatic case_random_2048();
+
+  random_frames(3, 2, 1, 3);
+  gap_percent = 5;
+  tpl_between = 1;
+  run_and_check();
+endtask
+
+task automatic case_random_gaps();
+
+  random_frames(0, 3, 2, 5);
+  gap_percent = 60;
+  run_and_check();
+endtask
+
+task automatic case_random_mixed();
+
+  for (int f = 0; f < 6; f++) random_frames($urandom_range(0, 2), 1, 1, 4);
+  gap_percent = 15;
+  fir_early   = 1;
+  run_and_check();
+endtask
+
+task automatic case_b2b_256();
+
+  random_frames(0, 2, 16, 16);
+  gap_percent = 0;
+  run_and_check();
+endtask
+
+task automatic case_b2b_fir_early();
+
+  random_frames(0, 2, 16, 16);
+  gap_percent = 0;
+  fir_early   = 1;
+  run_and_check();
+endtask
+
+task automatic case_reset_mid();
+  random_frames(0, 2, 3, 3);
+  monitor_on = 0;
+  build_expected();
+  fork
+    drive_all();
+    begin
+      repeat (700) @(posedge clk);
+      drive_stop = 1;
+    end
+  join
+  repeat (100) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b0;
+  fiv_valid = 1'b0;
+  pil_info_valid = 1'b0;
+  fir_info_valid = 1'b0;
+  repeat (5) @(posedge clk);
+  #1;
+  if (pk_rec_valid !== 1'b0) fail("record valid in reset");
+  @(negedge clk);
+  rst_n = 1'b1;
+  @(posedge clk);
+  #1;
+  if (pk_rec_valid !== 1'b0) fail("record valid after reset");
+  clear_run();
+  drive_stop = 0;
+  monitor_on = 1;
+  random_frames(0, 2, 3, 5);
+  run_and_check();
+endtask
+
+task automatic case_random_coarse();
+  random_frames(0, 3, 3, 6);
+  foreach (jobs[j]) coarsen(jobs[j]);
+  gap_percent = 10;
+  run_and_check();
+endtask
+
+task automatic case_late_info();
+  random_frames(0, 2, 16, 16);
+  gap_percent = 0;
+  info_delay  = 256 - LEAD - 10;
+  run_and_check();
+  if (lead_min > LEAD + 2)
+    fail($sformatf("summary lead %0d, wanted the %0d limit", lead_min, LEAD));
+endtask
+
+task automatic run_case(string name);
+  case (name)
+    "single": case_single();
+    "double": case_double();
+    "tie": case_tie();
+    "many": case_many();
+    "edges": case_edges();
+    "coded_lag": case_coded_lag();
+    "dead": case_dead();
+    "nobg": case_nobg();
+    "notpl": case_notpl();
+    "flags": case_flags();
+    "snr": case_snr();
+    "formula": formula_case();
+    "random_256": case_random_256();
+    "random_512": case_random_512();
+    "random_1024": case_random_1024();
+    "random_2048": case_random_2048();
+    "random_gaps": case_random_gaps();
+    "random_mixed": case_random_mixed();
+    "b2b_256": case_b2b_256();
+    "b2b_fir_early": case_b2b_fir_early();
+    "reset_mid": case_reset_mid();
+    "float": float_case();
+    "random_coarse": case_random_coarse();
+    "late_info": case_late_info();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

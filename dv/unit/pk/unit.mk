@@ -1,0 +1,23 @@
+# ============================================================================
+# unit.mk : mdt_pk unit bench and arithmetic bench
+# ============================================================================
+
+BENCHES   += pk
+pk_TOP    := tb_pk
+pk_SRCS   := $(COMMON_RTL) rtl/mdt_sqrt.v rtl/mdt_pk_thr.v rtl/mdt_pk.v \
+             dv/checkers/mdt_pk_chk.sv dv/unit/pk/tb_pk.sv
+pk_DEPS   := dv/unit/pk/pk_model.svh dv/unit/pk/tb_pk_cases.svh
+# The bench's coroutine tasks take GCC over 15 minutes at -O1; the cases
+# run in seconds without optimization.
+pk_FLAGS  := -Idv/unit/pk -CFLAGS -O0
+
+BENCHES        += pk_arith
+pk_arith_TOP   := tb_pk_arith
+pk_arith_SRCS  := $(COMMON_RTL) rtl/mdt_sqrt.v dv/unit/pk/tb_pk_arith.sv
+
+TESTS += pk_arith.div
+TESTS += pk.single pk.double pk.tie pk.many pk.edges pk.coded_lag pk.dead \
+         pk.nobg pk.notpl pk.flags pk.snr pk.formula pk.random_256 pk.random_512 \
+         pk.random_1024 pk.random_2048 pk.random_gaps pk.random_mixed pk.b2b_256 \
+         pk.b2b_fir_early pk.reset_mid pk.float pk.random_coarse \
+         pk.late_info
