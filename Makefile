@@ -127,7 +127,7 @@ formal-hst:
 	cd dv/formal/hst && for t in prove cover; do \
 	  sby -f -d $(abspath $(BUILD))/formal/hst_$$t mdt_hst_merge.sby $$t || exit 1; done
 
-formal: formal-hst formal-sch
+formal: formal-hst formal-sch formal-pil
 
 # ----------------------------------------------------------------------------
 # Flow (outside CI)

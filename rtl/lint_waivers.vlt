@@ -3,10 +3,10 @@
 // ============================================================================
 `verilator_config
 
-// Full-width products and snapshot slices whose upper or lower bits are
-// dropped on purpose after rounding or field selection
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pil.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pil_bg.v"
+// Multiplier outputs whose low and high bits are dropped after rounding;
+// a port cannot be sliced
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pil.v" -match "*'pil_ratio_s7'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pil.v" -match "*'pil_lprod_s12'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_fir.v"
 
 // Outputs that a parent does not need are left open by name on purpose

@@ -25,9 +25,13 @@ module mdt_pil (
   localparam RW_W = 25;
   localparam Z_W = 36;
   localparam Z_FRAC = 24;
+  localparam LIDX_W = 7;
   localparam LOG_W = 22;
   localparam LSTEP_W = 15;
   localparam LFRAC_W = 14;
+  localparam Z_DROP = Z_FRAC - LIDX_W - LFRAC_W;
+  localparam ZR_W = Z_W - Z_DROP;
+  localparam ZR_IDX_W = 6;
   localparam LN2_W = 25;
   localparam LNV_W = 26;
   localparam OUT_SHIFT = 18;
@@ -64,12 +68,12 @@ module mdt_pil (
   // --------------------------------------------------------------------------
   // Leading-one position
   // --------------------------------------------------------------------------
-  function [5:0] msb_index;
-    input [Z_W-1:0] value;
+  function [3:0] msb_index;
+    input [MDT_CNT_W-1:0] value;
     integer b;
     begin
-      msb_index = 6'd0;
-      for (b = 0; b < Z_W; b = b + 1) if (value[b]) msb_index = b[5:0];
+      msb_index = 4'd0;
+      for (b = 0; b < MDT_CNT_W; b = b + 1) if (value[b]) msb_index = b[3:0];
     end
   endfunction
 
@@ -95,10 +99,12 @@ module mdt_pil (
   // --------------------------------------------------------------------------
   // Stage 2: armed shots, clamp and dead bins
   // --------------------------------------------------------------------------
-  wire [MDT_SNAP_W-1:0] pil_cfg_s1 = pil_sb_s1[MDT_SB_SNAP] ?
-      sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] : sch_snap[MDT_SNAP_W-1:0];
-  wire [MDT_SHOTS_W-1:0] pil_shots_s1 = pil_cfg_s1[MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W];
-  wire pil_mode_first_s1 = pil_cfg_s1[MDT_CFG_MODE_LSB+MDT_MODE_FIRST];
+  wire [MDT_SHOTS_W-1:0] pil_shots_s1 = pil_sb_s1[MDT_SB_SNAP] ?
+      sch_snap[MDT_SNAP_W+MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W] :
+      sch_snap[MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W];
+  wire pil_mode_first_s1 = pil_sb_s1[MDT_SB_SNAP] ?
+      sch_snap[MDT_SNAP_W+MDT_CFG_MODE_LSB+MDT_MODE_FIRST] :
+      sch_snap[MDT_CFG_MODE_LSB+MDT_MODE_FIRST];
   wire pil_is_data_s1 = pil_sb_s1[MDT_SB_JOB_LSB+:2] == MDT_JOB_DATA;
   wire pil_job_first_s1 = pil_sb_s1[MDT_SB_FIRST];
   wire pil_fp_s1 = pil_is_data_s1 && pil_mode_first_s1;
@@ -160,9 +166,8 @@ module mdt_pil (
   // --------------------------------------------------------------------------
   // Stage 3: normalize e
   // --------------------------------------------------------------------------
-  wire [5:0] pil_emsb_s2 = msb_index({{(Z_W - MDT_CNT_W) {1'b0}}, pil_e_s2});
-  wire [3:0] pil_ke_s2 = pil_emsb_s2[3:0];
-  wire [MDT_CNT_W-1:0] pil_me_s2 = pil_e_s2 << (4'd11 - pil_ke_s2);
+  wire [3:0] pil_ke_s2 = msb_index(pil_e_s2);
+  wire [MDT_CNT_W-2:0] pil_me_s2 = pil_e_s2[MDT_CNT_W-2:0] << (4'd11 - pil_ke_s2);
 
   reg [MDT_CNT_W-1:0] pil_h_s3;
   reg [3:0] pil_ke_s3;
@@ -250,26 +255,29 @@ module mdt_pil (
   // --------------------------------------------------------------------------
   // Stage 8: z = 1 + y in U12.24
   // --------------------------------------------------------------------------
-  wire [Z_W-1:0] pil_y_s7 = pil_ratio_s7[Z_W-1:0] >> pil_ke_s7;
+  // z is kept from bit Z_DROP up, because lower bits never reach the
+  // logarithm window.
+  wire [ZR_W-1:0] pil_y_s7 = pil_ratio_s7[Z_W-1:Z_DROP] >> pil_ke_s7;
 
-  reg  [Z_W-1:0] pil_z_s8;
+  reg  [ZR_W-1:0] pil_z_s8;
 
-  always @(posedge clk) pil_z_s8 <= pil_y_s7 + ({{(Z_W - 1) {1'b0}}, 1'b1} << Z_FRAC);
+  always @(posedge clk) pil_z_s8 <= pil_y_s7 + ({{(ZR_W - 1) {1'b0}}, 1'b1} << (Z_FRAC - Z_DROP));
 
   // --------------------------------------------------------------------------
   // Stage 9: normalize z
   // --------------------------------------------------------------------------
-  wire [5:0] pil_zmsb_s8 = msb_index(pil_z_s8);
-  wire [5:0] pil_zexp_s8 = pil_zmsb_s8 - Z_FRAC[5:0];
-  wire [3:0] pil_kz_s8 = pil_zexp_s8[3:0];
-  wire [Z_W-1:0] pil_zn_s8 = pil_z_s8 << (4'd11 - pil_kz_s8);
+  // h + e <= 4,095 keeps y + 1 from wrapping, so z >= 1 and the leading one
+  // is searched in the integer part only.
+  wire [3:0] pil_kz_s8 = msb_index(pil_z_s8[ZR_W-1:Z_FRAC-Z_DROP]);
+  wire [ZR_IDX_W-1:0] pil_zn_lsb_s8 = {{(ZR_IDX_W - 4) {1'b0}}, pil_kz_s8};
+  wire [LIDX_W+LFRAC_W-1:0] pil_zn_s8 = pil_z_s8[pil_zn_lsb_s8+:LIDX_W+LFRAC_W];
 
   reg [LFRAC_W-1:0] pil_lfrac_s9;
 
   always @(posedge clk) begin
     pil_kz_s9    <= pil_kz_s8;
-    pil_lidx_s9  <= pil_zn_s8[Z_W-2-:7];
-    pil_lfrac_s9 <= pil_zn_s8[Z_W-9-:LFRAC_W];
+    pil_lidx_s9  <= pil_zn_s8[LIDX_W+LFRAC_W-1:LFRAC_W];
+    pil_lfrac_s9 <= pil_zn_s8[LFRAC_W-1:0];
   end
 
   // --------------------------------------------------------------------------
@@ -325,9 +333,10 @@ module mdt_pil (
   // --------------------------------------------------------------------------
   // Stages 14 and 15: scale by the shot count
   // --------------------------------------------------------------------------
-  wire [C_W-1:0] pil_carry_s13 = pil_carry[13];
-  wire [MDT_SNAP_W-1:0] pil_cfg_s13 = pil_carry_s13[C_SB_LSB+MDT_SB_SNAP] ?
-      sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] : sch_snap[MDT_SNAP_W-1:0];
+  wire pil_snap_s13 = pil_carry[13][C_SB_LSB+MDT_SB_SNAP];
+  wire [MDT_SHOTS_W-1:0] pil_shots_s13 = pil_snap_s13 ?
+      sch_snap[MDT_SNAP_W+MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W] :
+      sch_snap[MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W];
   wire signed [MDT_SHOTS_W+LNV_W+1:0] pil_cprod_s15;
 
   mdt_mul2 #(
@@ -336,7 +345,7 @@ module mdt_pil (
   ) u_mul_shots (
       .clk   (clk),
       .mul_en(1'b1),
-      .mul_a ({1'b0, pil_cfg_s13[MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W]}),
+      .mul_a ({1'b0, pil_shots_s13}),
       .mul_b ({1'b0, pil_lnv_s13}),
       .mul_p (pil_cprod_s15)
   );
@@ -345,10 +354,9 @@ module mdt_pil (
   // Stage 16: round, saturate and select
   // --------------------------------------------------------------------------
   wire [C_W-1:0] pil_carry_s15 = pil_carry[15];
-  wire [MDT_SHOTS_W+LNV_W-1:0] pil_csum_s15 =
-      pil_cprod_s15[MDT_SHOTS_W+LNV_W-1:0] + (1 << (OUT_SHIFT - 1));
   wire [MDT_SHOTS_W+LNV_W-OUT_SHIFT-1:0] pil_cround_s15 =
-      pil_csum_s15[MDT_SHOTS_W+LNV_W-1:OUT_SHIFT];
+      pil_cprod_s15[MDT_SHOTS_W+LNV_W-1:OUT_SHIFT] +
+      {{(MDT_SHOTS_W + LNV_W - OUT_SHIFT - 1) {1'b0}}, pil_cprod_s15[OUT_SHIFT-1]};
   wire pil_csat_s15 = |pil_cround_s15[MDT_SHOTS_W+LNV_W-OUT_SHIFT-1:MDT_PIL_W];
   wire [MDT_PIL_W-1:0] pil_raw_s15 = pil_carry_s15[C_RAW_LSB+:MDT_PIL_W];
   wire pil_fp_s15 = pil_carry_s15[C_DATA] && pil_carry_s15[C_MODE_FP];
@@ -391,6 +399,10 @@ module mdt_pil (
   // --------------------------------------------------------------------------
   // Background and channel summary
   // --------------------------------------------------------------------------
+  wire [2*MDT_SIZE_W-1:0] pil_slot_size = {
+    sch_snap[MDT_SNAP_W+MDT_CFG_SIZE_LSB+:MDT_SIZE_W], sch_snap[MDT_CFG_SIZE_LSB+:MDT_SIZE_W]
+  };
+
   mdt_pil_bg u_bg (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -401,7 +413,7 @@ module mdt_pil (
       .pil_dead      (pil_dead_s16),
       .pil_hsat      (pil_hsat_s16),
       .pil_dseg      (pil_dseg_s16),
-      .sch_snap      (sch_snap),
+      .pil_slot_size (pil_slot_size),
       .pil_info_valid(pil_info_valid),
       .pil_info      (pil_info)
   );

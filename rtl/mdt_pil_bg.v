@@ -12,7 +12,7 @@ module mdt_pil_bg (
     pil_dead,
     pil_hsat,
     pil_dseg,
-    sch_snap,
+    pil_slot_size,
     pil_info_valid,
     pil_info
 );
@@ -22,6 +22,7 @@ module mdt_pil_bg (
   localparam SEGMENTS = 16;
   localparam SEG_W = 4;
   localparam SUM_W = 23;
+  localparam SUM_IDX_W = 5;
   localparam DSEG_W = SEGMENTS * MDT_SHOTS_W;
 
   input wire clk;
@@ -33,7 +34,7 @@ module mdt_pil_bg (
   input wire pil_dead;
   input wire pil_hsat;
   input wire [MDT_SHOTS_W-1:0] pil_dseg;
-  input wire [2*MDT_SNAP_W-1:0] sch_snap;
+  input wire [2*MDT_SIZE_W-1:0] pil_slot_size;
   output reg pil_info_valid;
   output reg [MDT_PINFO_W-1:0] pil_info;
 
@@ -43,9 +44,8 @@ module mdt_pil_bg (
   // --------------------------------------------------------------------------
   // Bin position within the channel
   // --------------------------------------------------------------------------
-  wire [MDT_SNAP_W-1:0] pil_cfg = pil_sb[MDT_SB_SNAP] ?
-      sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] : sch_snap[MDT_SNAP_W-1:0];
-  wire [MDT_SIZE_W-1:0] pil_size = pil_cfg[MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
+  wire [MDT_SIZE_W-1:0] pil_size = pil_sb[MDT_SB_SNAP] ?
+      pil_slot_size[2*MDT_SIZE_W-1:MDT_SIZE_W] : pil_slot_size[MDT_SIZE_W-1:0];
   wire pil_take = pil_valid && (pil_sb[MDT_SB_JOB_LSB+:2] == MDT_JOB_DATA);
   wire pil_first = pil_sb[MDT_SB_FIRST];
 
@@ -58,8 +58,7 @@ module mdt_pil_bg (
   wire [MDT_BIN_W-1:0] pil_seg_pos = pil_bin & pil_seg_mask;
   wire pil_seg_start = pil_seg_pos == {MDT_BIN_W{1'b0}};
   wire pil_seg_end = pil_seg_pos == pil_seg_mask;
-  wire [MDT_BIN_W-1:0] pil_seg_shift = pil_bin >> pil_size;
-  wire [SEG_W-1:0] pil_seg_index = pil_seg_shift[SEG_W+3:4];
+  wire [SEG_W-1:0] pil_seg_index = pil_bin[pil_size+4+:SEG_W];
 
   // --------------------------------------------------------------------------
   // Segment sum and channel flags
@@ -195,8 +194,8 @@ module mdt_pil_bg (
   // --------------------------------------------------------------------------
   // Lower median
   // --------------------------------------------------------------------------
-  wire [SEG_W:0] pil_kept_less = pil_kept - 1'b1;
-  wire [SEG_W-1:0] pil_median_index = pil_kept_less[SEG_W:1];
+  // floor((kept - 1) / 2)
+  wire [SEG_W-1:0] pil_median_index = pil_kept[SEG_W:1] - {{(SEG_W - 1) {1'b0}}, !pil_kept[0]};
 
   reg pil_final_b3;
   reg pil_nobg_b3;
@@ -218,10 +217,10 @@ module mdt_pil_bg (
   // Background per bin and summary
   // --------------------------------------------------------------------------
   wire pil_hold_snap = pil_hold_b2[MDT_PINFO_SNAP];
-  wire [MDT_SNAP_W-1:0] pil_hold_cfg = pil_hold_snap ?
-      sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] : sch_snap[MDT_SNAP_W-1:0];
-  wire [MDT_SIZE_W-1:0] pil_hold_size = pil_hold_cfg[MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
-  wire [SUM_W-1:0] pil_bg_b3 = pil_median_b3 >> pil_hold_size;
+  wire [MDT_SIZE_W-1:0] pil_hold_size = pil_hold_snap ?
+      pil_slot_size[2*MDT_SIZE_W-1:MDT_SIZE_W] : pil_slot_size[MDT_SIZE_W-1:0];
+  wire [SUM_IDX_W-1:0] pil_bg_lsb = {{(SUM_IDX_W - MDT_SIZE_W) {1'b0}}, pil_hold_size};
+  wire [MDT_BG_W-1:0] pil_bg_b3 = pil_median_b3[pil_bg_lsb+:MDT_BG_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pil_info_valid <= 1'b0;
@@ -232,8 +231,7 @@ module mdt_pil_bg (
     if (pil_final_b3) begin
       pil_info <= pil_hold_b2;
       pil_info[MDT_PINFO_NOBG] <= pil_nobg_b3;
-      pil_info[MDT_PINFO_BG_LSB+:MDT_BG_W] <= pil_nobg_b3 ? {MDT_BG_W{1'b0}} :
-          pil_bg_b3[MDT_BG_W-1:0];
+      pil_info[MDT_PINFO_BG_LSB+:MDT_BG_W] <= pil_nobg_b3 ? {MDT_BG_W{1'b0}} : pil_bg_b3;
     end
   end
 

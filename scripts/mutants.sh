@@ -83,7 +83,7 @@ draw() {
 
 run_one() {
   local row=$1 build=$2
-  IFS=$'\t' read -r id unit class file line_no old_text new_text target <<< "$row"
+  IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
   local work="$build/mutants/$id"
   rm -rf "$work"
   mkdir -p "$work"
@@ -115,14 +115,17 @@ run() {
   local build=$1
   mkdir -p "$build/mutants"
   [ -f "$table" ] || { echo "no mutant table"; echo "mutants: 0 killed, 1 survived"; exit 1; }
-  local rows
-  rows=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit rest; do
-    grep -qx "$unit" "$enabled" 2> /dev/null && printf '%s\t%s\n' "$id" "$unit"
-  done)
   export -f run_one
+  # Rows with a status (equivalent or retired) are reported, not run
   grep -v '^#' "$table" | while IFS= read -r row; do
     unit=$(echo "$row" | cut -f2)
-    grep -qx "$unit" "$enabled" 2> /dev/null && echo "$row"
+    status=$(echo "$row" | cut -f9)
+    grep -qx "$unit" "$enabled" 2> /dev/null || continue
+    case $status in
+      equivalent*) echo "WAIVED $(echo "$row" | cut -f1) $unit $status" >&2 ;;
+      retired*) echo "RETIRED $(echo "$row" | cut -f1) $unit $status" >&2 ;;
+      *) echo "$row" ;;
+    esac
   done > "$build/mutants/selected.tsv"
   : > "$build/mutants/results.txt"
   while IFS= read -r row; do

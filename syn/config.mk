@@ -16,13 +16,7 @@ export SYNTH_HIERARCHICAL = 1
 
 # SRAM macros selected by the RAM wrappers
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS = RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist \
-              RM_IHPSG13_1P_1024x8_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
-              RM_IHPSG13_1P_512x8_c3_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist \
-              RM_IHPSG13_1P_256x8_c3_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist \
-              RM_IHPSG13_1P_256x16_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist \
-              RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist \
-              RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_1024x16_c2_bm_bist
+SRAM_MACROS = $(basename $(notdir $(wildcard $(SRAM_DIR)/lef/RM_IHPSG13_*_bm_bist.lef)))
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(wildcard $(SRAM_DIR)/lib/$(m)_slow_*.lib))

@@ -3,13 +3,19 @@
 // ============================================================================
 
 module mdt_pil_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       lane_valid,
-    input logic [9:0] lane_sb,
-    input logic       pil_valid,
-    input logic [9:0] pil_sb,
-    input logic       pil_info_valid
+    input logic        clk,
+    input logic        rst_n,
+    input logic        lane_valid,
+    input logic [ 9:0] lane_sb,
+    input logic        pil_valid,
+    input logic [ 9:0] pil_sb,
+    input logic        pil_info_valid,
+    input logic        stage8_valid,
+    input logic        stage15_valid,
+    input logic [13:0] d_run,
+    input logic [11:0] z_int_s8,
+    input logic        live_s15,
+    input logic        csat_s15
 );
 
   localparam int SB_FIRST = 0;
@@ -62,6 +68,25 @@ module mdt_pil_chk (
   assert property (@(posedge clk) disable iff (!rst_n) out_data_end |-> pending_info == 0)
   else $error("TEST FAILED: pil_info missing before the next data job ended (%m)");
 
+  // --------------------------------------------------------------------------
+  // Datapath invariants, also proved by the pile-up formal run
+  // --------------------------------------------------------------------------
+  a_armed_range :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      d_run
+  ) >= 0 && $signed(
+      d_run
+  ) <= 4095)
+  else $error("TEST FAILED: mdt_pil armed-shot count out of range (%m)");
+
+  a_z_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) stage8_valid |-> z_int_s8 != 12'd0)
+  else $error("TEST FAILED: mdt_pil 1 + y wrapped (%m)");
+
+  a_sat_live_only :
+  assert property (@(posedge clk) disable iff (!rst_n) stage15_valid && !live_s15 |-> !csat_s15)
+  else $error("TEST FAILED: mdt_pil saturation on a bin that is not live (%m)");
+
   always_comb begin
     length_ok = in_lengths.size() > 0 && in_lengths[0] == out_count + 1;
     info_ok   = pending_info > 0;
@@ -103,5 +128,11 @@ bind mdt_pil mdt_pil_chk u_mdt_pil_chk (
     .lane_sb       (lane_sb),
     .pil_valid     (pil_valid),
     .pil_sb        (pil_sb),
-    .pil_info_valid(pil_info_valid)
+    .pil_info_valid(pil_info_valid),
+    .stage8_valid  (pil_valid_pipe[8]),
+    .stage15_valid (pil_valid_pipe[15]),
+    .d_run         (pil_d_run),
+    .z_int_s8      (pil_z_s8[32:21]),
+    .live_s15      (pil_live_s15),
+    .csat_s15      (pil_csat_s15)
 );

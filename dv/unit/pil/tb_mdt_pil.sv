@@ -263,6 +263,7 @@ module tb_mdt_pil;
   int gap_percent = 0;
   int last_in_cycle = 0;
   bit in_asat = 1'b0;
+  bit drive_stop = 1'b0;
 
   function automatic logic [MDT_SB_W-1:0] make_sb(input bit first, input bit last, input int chan,
                                                   input logic [1:0] job, input bit snap,
@@ -280,6 +281,8 @@ module tb_mdt_pil;
   // inputs change on the falling edge, so the DUT sees them at the next rising edge
   task automatic drive_sample(input int data, input logic [MDT_SB_W-1:0] sb, input int early,
                               input out_t expected);
+    // a reset in the middle of a job ends the job at the driver
+    if (drive_stop) return;
     while (gap_percent > 0 && $urandom_range(
         99
     ) < gap_percent) begin
@@ -290,6 +293,7 @@ module tb_mdt_pil;
       lane_early = 12'($urandom);
     end
     @(negedge clk);
+    if (drive_stop) return;
     lane_valid = 1'b1;
     lane_data  = data[15:0];
     lane_sb    = sb;
@@ -328,7 +332,7 @@ module tb_mdt_pil;
     end
     expected_info.info = m_info;
     expected_info.last_cycle = last_in_cycle;
-    exp_info.push_back(expected_info);
+    if (!drive_stop) exp_info.push_back(expected_info);
   endtask
 
   // template or flush job: passes unchanged

@@ -295,6 +295,78 @@ task automatic case_reset();
   send_channel(hq, 0, 3, 0);
 endtask
 
+// ----------------------------------------------------------------------------
+// Reset in mid-traffic
+// ----------------------------------------------------------------------------
+// Reset is asserted cut input cycles after a channel starts (past the end of
+// the channel when cut >= n, up to the summary) and held for hold cycles
+// with junk on the lane. The next channel starts in the first cycle after
+// the release and is compared with the model.
+task automatic reset_in_channel(input int cut, input int hold, input int size, input bit fp,
+                                input int chan);
+  int n, shots, early;
+  n = 256 << size;
+  shots = fp ? 200 + $urandom_range(3800) : 1 + $urandom_range(4094);
+  early = fp ? $urandom_range(shots / 8) : $urandom_range(4095);
+  set_slot(chan % 2, size, fp, shots);
+  make_ambient(n, shots, early, fp ? 1 + $urandom_range(4) : $urandom_range(30), fp);
+  add_returns(n, $urandom_range(4), fp ? 8 : 200);
+  fork
+    send_channel(hq, chan % 2, chan, early);
+    begin
+      int start;
+      start = cycle;
+      while (cycle - start < cut) @(posedge clk);
+      @(negedge clk);
+      drive_stop = 1'b1;
+      rst_n = 1'b0;
+      exp_out.delete();
+      exp_info.delete();
+    end
+  join
+  for (int k = 0; k < hold; k++) begin
+    @(negedge clk);
+    if (rst_n) fail("reset released early");
+    lane_valid = 1'b1;
+    lane_data  = 16'($urandom);
+    lane_sb    = make_sb(k == 0, 1'b0, $urandom_range(15), MDT_JOB_DATA, chan % 2, 1'b0);
+    lane_early = 12'($urandom);
+  end
+  @(negedge clk);
+  lane_valid = 1'b0;
+  drive_stop = 1'b0;
+  @(posedge clk);
+  rst_n <= 1'b1;
+
+  // clean channel right behind the release, then one more and a flush
+  gap_percent = 0;
+  shots = fp ? 500 + $urandom_range(3500) : 1 + $urandom_range(4094);
+  set_slot(chan % 2, size, fp, shots);
+  make_ambient(n, shots, 0, fp ? 2 : 10, fp);
+  add_returns(n, 2, fp ? 10 : 300);
+  send_channel(hq, chan % 2, (chan + 1) % 16, 0);
+  gap_percent = 20;
+  make_ambient(n, shots, 3, fp ? 1 : 5, fp);
+  send_channel(hq, chan % 2, (chan + 2) % 16, fp ? 3 : 0);
+  send_pass(MDT_JOB_FLUSH, 2 * (n - 1) + 16, chan % 2);
+  wait_drain();
+endtask
+
+task automatic case_reset_mid();
+  int cuts[] = '{1, 2, 15, 16, 17, 100, 255, 256, 260, 272, 274, 276, 280};
+  foreach (cuts[k]) begin
+    gap_percent = 0;
+    reset_in_channel(cuts[k], 1 + (k % 3), MDT_SIZE_256, (k % 4) != 3, k);
+  end
+  for (int k = 0; k < 12; k++) begin
+    int size;
+    size = k % 2;
+    gap_percent = (k % 3 == 0) ? 0 : 25;
+    reset_in_channel($urandom_range((256 << size) + 40), 1 + $urandom_range(4), size, k % 3 != 2,
+                     k + 3);
+  end
+endtask
+
 task automatic run_case(input string name);
   case (name)
     "sweep": case_sweep();
@@ -308,6 +380,7 @@ task automatic run_case(input string name);
     "pass": case_pass();
     "b2b": case_b2b();
     "reset": case_reset();
+    "reset_mid": case_reset_mid();
     default: fail($sformatf("unknown case %s", name));
   endcase
 endtask

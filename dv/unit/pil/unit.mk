@@ -10,4 +10,8 @@ pil_DEPS := dv/unit/pil/tb_mdt_pil_cases.svh
 pil_FLAGS := -Idv/unit/pil
 
 TESTS += pil.sweep pil.dr8 pil.clamp pil.dead pil.bg pil.nobg pil.hsat pil.multi \
-         pil.pass pil.b2b pil.reset
+         pil.pass pil.b2b pil.reset pil.reset_mid
+
+formal-pil:
+	cd dv/formal/pil && for t in prove cover; do \
+	  sby -f -d $(abspath $(BUILD))/formal/pil_$$t mdt_pil_live.sby $$t || exit 1; done
