@@ -9,46 +9,48 @@ The plan was reviewed before design work by working concrete cases through
 it: requests meeting on one state, full queues, errors and resets in
 mid-operation, and a recomputation of the budgets. Each finding below was
 shown with a failing case and the plan was changed. The last column names the
-test or run that covers the finding, or says that none has run yet.
+unit (``bench.case``) and top-level (``top.case``) tests that cover the
+finding. ``make test`` runs all of them, and the known-issues list names
+those that fail.
 
 The following table lists the findings of the first review.
 
-===== ============================================= ============ =========================================== ==========================================
+===== ============================================= ============ =========================================== =============================================================================
 Id    Failing case                                  Severity     Fix                                         Test or run
-===== ============================================= ============ =========================================== ==========================================
-DR-1  A frame starts between the writes of a        data         Snapshot per frame. CFG_LOCK makes a        pending
+===== ============================================= ============ =========================================== =============================================================================
+DR-1  A frame starts between the writes of a        data         Snapshot per frame. CFG_LOCK makes a        ``sch.lock``, ``top.mode_switch``
       multi-register change and runs with half-old  corruption   preparation reuse the previous snapshot
       and half-new settings
-DR-2  A template job started by LOAD_TPL delays a   missed       Template jobs attach to a CODED frame at    pending
+DR-2  A template job started by LOAD_TPL delays a   missed       Template jobs attach to a CODED frame at    ``sch.tpl_rules``, ``top.coded_short``
       running frame past the latency bound, or runs target, data its preparation and are always a full
       through transforms held as delays in PULSE    corruption   transform at that frame's N
       mode and stores a time-domain template
-DR-3  A re-transform reads the template buffer      data         Two template buffers. TPL_DATA writes the   pending
+DR-3  A re-transform reads the template buffer      data         Two template buffers. TPL_DATA writes the   ``reg.tpl``, ``sch.tpl_rules``, ``top.no_template``
       while firmware rewrites it, or transforms     corruption   staging one and LOAD_TPL swaps them and
       undefined data after reset                                 sets a valid bit that reset clears
-DR-4  Every bin after the Coates denominator        data         Clamp only the bin where D - h reaches      pending
+DR-4  Every bin after the Coates denominator        data         Clamp only the bin where D - h reaches      ``pil.clamp``, ``pil.dead``, ``pk.dead``, ``top.pileup``
       reaches zero is clamped to full scale, which  corruption   zero with h > 0. Later bins are dead, left
       inflates the background and makes a phantom                out of the background, and no maximum
       echo                                                       touching them is reported
-DR-5  Circular correlation folds a return at bin 0  data         No CODED maximum is reported above lag      pending
+DR-5  Circular correlation folds a return at bin 0  data         No CODED maximum is reported above lag      ``pk.coded_lag``
       into lags near N, a false far point           corruption   N - L
-DR-6  A latency hold on the last shot counts its    missed       Admission rule at the frame's first shot:   pending
+DR-6  A latency hold on the last shot counts its    missed       Admission rule at the frame's first shot:   ``sch.backlog``, ``seq.admit``, ``top.dark_last_2048``, ``top.dark_last_512``
       own waiting time when that shot is dark       target       backlog at most (CFG_SHOTS - 1) x
                                                                  CFG_PERIOD
-DR-7  Frame end waits for a last-of-shot that may   missed       A channel's shot closes at the gate end     pending
+DR-7  Frame end waits for a last-of-shot that may   missed       A channel's shot closes at the gate end     ``tdc.gate_close``, ``top.foreign_late_2048``, ``top.foreign_late_512``
       come at the end of the 16-bit TDC range       target       plus CFG_TDC_LAT for the histogram
-DR-8  Coates through 1 - h/D loses about 12 LSB at  missed       Form D - h exactly, then y = h/(D - h) and  pending
+DR-8  Coates through 1 - h/D loses about 12 LSB at  missed       Form D - h exactly, then y = h/(D - h) and  ``pil.dr8``, ``pil.sweep``
       D - h = 1                                     target       c = S ln(1 + y)
-DR-9  The template spectrum RAM gets the last       data         Two bins per word with alternating access   pending
+DR-9  The template spectrum RAM gets the last       data         Two bins per word with alternating access   ``sdf.bitexact`` with the RAM access assertion, ``top.coded_2048``
       template write and the first data read in     corruption   or a two-port RAM, with an assertion
       adjacent cycles
-DR-10 The flush of 2(N - 1) leaves the FIR          hang,        Flush of 2(N - 1) + 16 samples              pending
+DR-10 The flush of 2(N - 1) leaves the FIR          hang,        Flush of 2(N - 1) + 16 samples              ``fir.flush``, ``sch.stop_mid``, ``top.stop``
       look-ahead of the last PULSE channel in the   missed
       lane, so the frame record never comes after   target
       STOP
-DR-11 A mean of the smallest segments is inflated   missed       Lower median of the segment sums without    pending
+DR-11 A mean of the smallest segments is inflated   missed       Lower median of the segment sums without    ``pil.bg``
       by wide coded returns and hides a third echo  target       dead bins
-===== ============================================= ============ =========================================== ==========================================
+===== ============================================= ============ =========================================== =============================================================================
 
 2 Second Review
 ===============
@@ -56,26 +58,26 @@ DR-11 A mean of the smallest segments is inflated   missed       Lower median of
 A second reading of the plan found six more cases. They are entered here in
 the project's own terms.
 
-===== ============================================= ============ =========================================== ==========================================
+===== ============================================= ============ =========================================== =============================================
 Id    Failing case                                  Severity     Fix                                         Test or run
-===== ============================================= ============ =========================================== ==========================================
-R2-1  After Coates correction late bins carry a     data         The noise term of the threshold is scaled   pending
+===== ============================================= ============ =========================================== =============================================
+R2-1  After Coates correction late bins carry a     data         The noise term of the threshold is scaled   ``pk.formula``, ``pil.bg`` (segment D values)
       variance about S/D times the counts, so one   corruption   by sqrt(S / D_s) of the segment under the
-      ambient photon late in a 400-shot FIRST_                   filter window, and no maximum whose window
+      ambient photon late in a 400-shot first-                   filter window, and no maximum whose window
       PHOTON histogram passes the threshold                      covers the clamped bin is reported
-R2-2  The default forward schedule, chosen for      missed       Low-count SQNR and range error are          pending
+R2-2  The default forward schedule, chosen for      missed       Low-count SQNR and range error are          ``sdf.lowcount``; still open, known issue K2
       full-scale histograms, reduces a 400-shot     target       measured; see the known issues for the
       histogram to a few LSBs                                    schedule rule
-R2-3  A short CODED frame waits at admission for    hang         The template job is queued at preparation,  pending
+R2-3  A short CODED frame waits at admission for    hang         The template job is queued at preparation,  ``sch.short_coded``, ``top.coded_short``
       its own template job, which only starts at                 not at admission, and counts in the
       admission                                                  backlog until fed
-R2-4  A changed forward schedule reuses a template  data         A template job is also attached when the    pending
+R2-4  A changed forward schedule reuses a template  data         A template job is also attached when the    ``sch.tpl_rules``
       spectrum made with the old gain, so the       corruption   forward schedule differs from the one of
       threshold is off by a power of two                         the stored spectrum
-R2-5  With every segment holding a dead bin the     data         No threshold is defined. The channel        pending
+R2-5  With every segment holding a dead bin the     data         No threshold is defined. The channel        ``pil.nobg``, ``pk.nobg``
       background is undefined and single photons    corruption   reports one no-echo record with the CLAMP
       pass a zero threshold                                      and NOBG flags
-R2-6  A completely full ring looks empty to         hang         Equal pointers mean empty and the ring is   pending
+R2-6  A completely full ring looks empty to         hang         Equal pointers mean empty and the ring is   ``wr.ring_full``, ``top.ring_full``
       firmware, which then never frees it                        full at RING_SIZE - 1 records, counting
                                                                  writes in flight
-===== ============================================= ============ =========================================== ==========================================
+===== ============================================= ============ =========================================== =============================================

@@ -187,8 +187,9 @@ lost.
 
 For the histogram a channel's shot closes at the gate end, which is
 CFG_TDC_LAT + ceil((8 x dither + CFG_GATE + N x CFG_BINW) / 100) cycles
-after the fire strobe, or at its last-of-shot if that comes first. Events
-after the close are discarded. When every enabled channel has closed the last
+after the fire strobe, or at its last-of-shot if that comes first. With the
+fire strobe in cycle F, cycle F + K is the last cycle in which an event of
+the shot is taken. Events after the close are discarded. When every enabled channel has closed the last
 shot of the frame, the frame's histograms are complete, so the time from the
 last accepted event to the start of processing is bounded by the gate span
 and not by the TDC range.
@@ -230,7 +231,9 @@ completes, and its latency is its own processing time.
 The latency from the last accepted timestamp of a frame to the write
 response of its frame record is at most 21,500 cycles at N = 2,048 and 6,000
 cycles at N = 512, with 16 enabled channels and a memory that answers
-without stalls. Measured figures are listed in the README with the make
+without stalls. The frame can only complete after its last shot, so shots
+after the last accepted event (dark shots at the end of a frame) add their
+periods to this figure. The known-issues list gives the case. Measured figures are listed in the README with the make
 target that measured them.
 
 6.3 RUN and STOP
@@ -333,9 +336,10 @@ CODED mode computes the circular correlation with the template over N bins,
 y[k] = sum over n of t[n] x[(n + k) mod N], through a forward transform, a
 product with the conjugate template spectrum and an inverse transform.
 
-Peaks are local maxima above the threshold T = G (b W1 + 4 k sqrt(b W2 S /
-D_s)), where b is the background in U12.4 units (the factor 4 makes k count
-Poisson standard deviations of counts), W1 and W2 are the sum and the sum of squares
+Peaks are local maxima above the threshold T = 16 G (b W1 + k sqrt(b W2 S /
+D_s)), where b is the background in counts per bin (the factor 16 is the
+U12.4 scale of the samples, so k counts Poisson standard deviations), W1 and
+W2 are the sum and the sum of squares
 of the FIR coefficients or the template, k = CFG_PK_K, D_s is the armed-shot
 count at the end of the segment under the filter window (S in MULTI_EVENT
 mode), and G is the known power-of-two gain of the path. Of two maxima closer
@@ -452,7 +456,7 @@ STATUS.BUSY are both low; otherwise the write gets PSLVERR. An accepted write
 of either sets RING_HEAD and RING_TAIL to 0.
 
 10.3 Template
-------------
+-------------
 
 The block keeps two 256-sample template buffers, one for staging and one
 committed. A write of TPL_DATA stores a sample at TPL_INDEX of the staging

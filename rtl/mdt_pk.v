@@ -588,7 +588,7 @@ module mdt_pk (
   end
 
   // sigma = sat32(r0 f 2^y), the product is ready in this stage
-  localparam SIG_EXT_W = 2 * ROOT_W + 24;
+  localparam SIG_EXT_W = 2 * ROOT_W + 32;
   wire [SIG_EXT_W-1:0] pk_prod_ext = {{(SIG_EXT_W - 2 * ROOT_W) {1'b0}}, pk_sig_prod[2*ROOT_W-1:0]};
   wire [SHIFT_W-1:0] pk_shift_neg = -pk_shift_r2;
   wire [SIG_EXT_W-1:0] pk_sig_scaled = pk_shift_r2[SHIFT_W-1] ? (pk_prod_ext >> pk_shift_neg)
@@ -854,7 +854,7 @@ module mdt_pk (
     pk_record[MDT_REC_FLAGS_LSB+MDT_RFLAG_EDGE] = pk_h_edge;
     pk_record[MDT_REC_FLAGS_LSB+MDT_RFLAG_HSAT] = pk_h_flags[0];
     pk_record[MDT_REC_FLAGS_LSB+MDT_RFLAG_CLAMP] = pk_h_flags[1];
-    pk_record[MDT_REC_FLAGS_LSB+MDT_RFLAG_ASAT] = pk_asat_head;
+    pk_record[MDT_REC_FLAGS_LSB+MDT_RFLAG_ASAT] = pk_asat_head && !pk_h_flags[3];
     pk_record[MDT_REC_FLAGS_LSB+MDT_RFLAG_NOTPL] = pk_h_flags[3];
     pk_record[MDT_REC_FLAGS_LSB+MDT_RFLAG_NOBG] = pk_h_flags[2];
     pk_record[MDT_REC_FRAME_LSB+:MDT_FRAME_W] = pk_h_snapshot[MDT_SNAP_FRAME_LSB+:MDT_FRAME_W];

@@ -288,16 +288,18 @@ module mdt_pk_thr (
   // ==========================================================================
   // Mean term and root normalization
   // ==========================================================================
-  localparam MEAN_EXT_W = PROD_M_W + 12;
+  localparam MEAN_EXT_W = PROD_M_W + 16;
   localparam [4:0] STEP_PRODUCTS = MDT_BG_W;
   localparam [4:0] STEP_ROOT = MDT_BG_W + 1;
 
   wire signed [MEAN_EXT_W-1:0] thr_m_ext = {
     {(MEAN_EXT_W - PROD_M_W) {thr_acc_m[PROD_M_W-1]}}, thr_acc_m
   };
-  wire [SHIFT_W-1:0] thr_exp_neg = -thr_exp_q;
-  wire signed [MEAN_EXT_W-1:0] thr_m_scaled = thr_exp_q[SHIFT_W-1] ? (thr_m_ext >>> thr_exp_neg)
-                                                                   : (thr_m_ext <<< thr_exp_q);
+  // The background counts whole photons, the samples sixteenths of one
+  wire signed [SHIFT_W-1:0] thr_mean_exp = thr_exp_q + $signed(8'd4);
+  wire [SHIFT_W-1:0] thr_exp_neg = -thr_mean_exp;
+  wire signed [MEAN_EXT_W-1:0] thr_m_scaled = thr_mean_exp[SHIFT_W-1] ? (thr_m_ext >>> thr_exp_neg)
+                                                                      : (thr_m_ext <<< thr_mean_exp);
   wire thr_m_high = (thr_m_scaled[MEAN_EXT_W-1:MEAN_W-1] != {(MEAN_EXT_W - MEAN_W + 1) {1'b0}});
   wire thr_m_low = (thr_m_scaled[MEAN_EXT_W-1:MEAN_W-1] != {(MEAN_EXT_W - MEAN_W + 1) {1'b1}});
   wire [MEAN_W-1:0] thr_mean_sat = !thr_m_scaled[MEAN_EXT_W-1] && thr_m_high ? MEAN_MAX
@@ -326,7 +328,7 @@ module mdt_pk_thr (
       thr_mean_q <= thr_mean_sat;
     end
     if (thr_busy && thr_step == STEP_ROOT) begin
-      thr_shift_q <= $signed({3'd0, thr_norm_q}) + thr_exp_q - $signed(8'd2);
+      thr_shift_q <= $signed({3'd0, thr_norm_q}) + thr_exp_q;
     end
   end
 
@@ -337,29 +339,33 @@ module mdt_pk_thr (
   // Ratio divider and square root
   // ==========================================================================
   wire [MDT_CNT_W-1:0] thr_dseg = thr_pil_head[MDT_PINFO_DSEG_LSB+thr_feed_seg*MDT_CNT_W+:MDT_CNT_W];
+  wire thr_dseg_zero = (thr_dseg == {MDT_CNT_W{1'b0}});
   wire thr_div_valid;
-  wire [RATIO_W-1:0] thr_ratio;
+  wire [RATIO_W-1:0] thr_quotient;
+  wire thr_div_zero;
   wire [SEG_W-1:0] thr_div_tag;
 
   mdt_div #(
       .DIVIDEND_W(RATIO_W),
       .DIVISOR_W (MDT_CNT_W),
       .QUOTIENT_W(RATIO_W),
-      .TAG_W     (SEG_W)
+      .TAG_W     (SEG_W + 1)
   ) u_ratio_div (
       .clk          (clk),
       .rst_n        (rst_n),
       .div_in_valid (thr_feed),
       .div_dividend ({thr_shots, 16'd0}),
       .div_divisor  (thr_dseg),
-      .div_in_tag   (thr_feed_seg),
+      .div_in_tag   ({thr_dseg_zero, thr_feed_seg}),
       .div_out_valid(thr_div_valid),
-      .div_quotient (thr_ratio),
+      .div_quotient (thr_quotient),
       .div_remainder(),
-      .div_out_tag  (thr_div_tag)
+      .div_out_tag  ({thr_div_zero, thr_div_tag})
   );
 
-  // A zero divisor gives the all-ones quotient, 2^28 - 1, by itself
+  // The remainder of a restoring divider overflows on a zero divisor, so the
+  // all-ones ratio is forced rather than taken from the quotient
+  wire [RATIO_W-1:0] thr_ratio = thr_div_zero ? {RATIO_W{1'b1}} : thr_quotient;
   wire thr_sqrt_in_valid = thr_div_valid || thr_root_feed;
   wire [RATIO_W-1:0] thr_radicand = thr_div_valid ? thr_ratio : thr_p_norm[RATIO_W-1:0];
   wire [SQRT_TAG_W-1:0] thr_sqrt_in_tag = thr_div_valid ? {1'b0, thr_div_tag}
@@ -432,7 +438,7 @@ module mdt_pk_thr (
   end
 
   // sigma = sat32(prod * 2^y)
-  localparam SIG_EXT_W = 2 * ROOT_W + 24;
+  localparam SIG_EXT_W = 2 * ROOT_W + 32;
   wire [SIG_EXT_W-1:0] thr_prod_ext = {
     {(SIG_EXT_W - 2 * ROOT_W) {1'b0}}, thr_sig_prod[2*ROOT_W-1:0]
   };

@@ -107,7 +107,7 @@ e lies between -53 and 11.
 The mean term is kept in correlation units with 8 fractional bits::
 
     M    = bg * W1                         (exact, signed)
-    mean = sat36(M * 2^e)                  (e < 0: M >> -e; signed 36 bit)
+    mean = sat36(M * 2^(e + 4))            (e + 4 < 0: M >> -(e + 4); signed 36 bit)
 
 The variance term is split into a channel root and a segment factor. The
 product P = bg * W2 (exact, below 2^60) is normalized to 28 bits by an even
@@ -115,21 +115,23 @@ shift::
 
     x    = the smallest integer x >= 0 with P < 2^(28 + 2x)
     r0   = isqrt(P >> 2x)                  (14 bits)
-    y    = x + e - 2                       (signed)
+    y    = x + e                           (signed)
 
 3.4 Segment thresholds
 ----------------------
 
 For each segment s = 0 to 15::
 
-    R_s     = floor(S * 2^16 / D_s)        (D_s > 0; D_s = 0 gives 2^28 - 1)
+    R_s     = floor(S * 2^16 / D_s)        (D_s > 0; D_s = 0 gives 2^28 - 1, forced)
     f_s     = isqrt(R_s)                   (14 bits, 256 sqrt(S / D_s))
     sigma_s = sat32u(floor(r0 * f_s * 2^y))
     T_s     = sat18((mean + ((K * sigma_s) >> 4)) >> 8)
 
-The background arrives in pile-up output units of 1/16 count, so a Poisson
-standard deviation in those units is 4 sqrt(bg W2 S / D_s), and CFG_PK_K counts
-whole sigmas. sigma_s is 4 G sqrt(bg W2 S / D_s) in correlation units with 8 fractional bits,
+The background bg counts photons per bin with 8 fractional bits, while the
+samples carry 16 units per photon (U12.4), so the mean term is 16 G bg W1
+and one Poisson standard deviation of the filtered samples is
+16 G sqrt(bg W2 S / D_s). CFG_PK_K therefore counts whole standard
+deviations. sigma_s is 16 G sqrt(bg W2 S / D_s) in correlation units with 8 fractional bits,
 truncated at the two square roots and the final shift. T_s is the integer
 threshold in correlation units, saturated to -131,072 .. 131,071, the
 range of the samples.
@@ -198,7 +200,7 @@ With sigma_s of the echo's segment::
         = 65,535                           if num >= 256 sigma_s
         = floor(256 num / sigma_s)         otherwise
 
-snr is U8.8, (c0 - G bg W1) / (G sqrt(bg W2 S / D_s)).
+snr is U8.8, (c0 - 16 G bg W1) / (16 G sqrt(bg W2 S / D_s)).
 
 3.9 Flags and records
 ---------------------
@@ -213,7 +215,7 @@ Flag   Bit  Set when
 EDGE   0    the echo's lag is an edge (section 3.5), offset 0
 HSAT   1    pil_info ``hsat``
 CLAMP  2    pil_info ``clamp``, and always together with NOBG
-ASAT   3    OR of ``fiv_sb`` asat over the channel's N data samples
+ASAT   3    OR of ``fiv_sb`` asat over the channel's N data samples, 0 in a frame without a template
 NOTPL  4    snapshot NOTPL bit
 NOBG   5    pil_info ``nobg``
 ====== ==== ===================================================================

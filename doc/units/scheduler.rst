@@ -25,15 +25,15 @@ Each buffer index has one state, shown on ``sch_buf_state`` and in STATUS.
 A state is left only for the next one in the table, which the bound
 checker and the formal proof check.
 
-======= ==================================== ==========================================
-State   Owner                                Left when
-======= ==================================== ==========================================
-FREE    nobody, all bins zero                ``seq_frame_start`` for the pending frame
+======= ===================================== ==========================================
+State   Owner                                 Left when
+======= ===================================== ==========================================
+FREE    nobody, all bins zero                 ``seq_frame_start`` for the pending frame
 ACQ     ``mdt_tdc`` and the increment engines ``tdc_frame_closed``
-DRAIN   increment engines                    ``hst_drained`` of that tag is high
-READY   ``mdt_sch``                          next cycle, the frame's jobs are queued
-PROC    the lanes                            the frame record is handed to ``mdt_wr``
-======= ==================================== ==========================================
+DRAIN   increment engines                     ``hst_drained`` of that tag is high
+READY   ``mdt_sch``                           next cycle, the frame's jobs are queued
+PROC    the lanes                             the frame record is handed to ``mdt_wr``
+======= ===================================== ==========================================
 
 A frame leaves PROC when, for its buffer, both lanes have produced the last
 record (``pk_rec_last``) of every channel dealt to them, every readout of

@@ -31,16 +31,16 @@ memories.
 
 The submodules are listed in the following table.
 
-============== ===============================================================
-Module         Contents
-============== ===============================================================
-mdt_ffw        input stage, 11 forward stages, 5 twiddle slots
-mdt_fiv        input stage, 11 inverse stages, 5 twiddle slots, real output
-mdt_xsp        template spectrum RAM, spectrum product, shift and saturation
-mdt_sdf_bf     one SDF butterfly stage (flops for 2^k <= 64, RAM above)
-mdt_sdf_tw     one twiddle slot with its own twiddle table
+================ ===============================================================
+Module           Contents
+================ ===============================================================
+mdt_ffw          input stage, 11 forward stages, 5 twiddle slots
+mdt_fiv          input stage, 11 inverse stages, 5 twiddle slots, real output
+mdt_xsp          template spectrum RAM, spectrum product, shift and saturation
+mdt_sdf_bf       one SDF butterfly stage (flops for 2^k <= 64, RAM above)
+mdt_sdf_tw       one twiddle slot with its own twiddle table
 mdt_twiddle_rom  first-octant twiddle table (generated)
-============== ===============================================================
+================ ===============================================================
 
 2 Ports
 =======
@@ -382,14 +382,14 @@ The following table gives the correlation SQNR measured by ``make sdf-sqnr``
 (worst of three histograms per size, 256-chip random binary template, bench
 seed 1).
 
-========== ================================= =================================
+========== =================================== =================================
 N          SQNR, fwd 0x5FF, inv 0x180, xsp 11  target
-========== ================================= =================================
-256        67.2 dB                           55 dB
-512        58.7 dB                           55 dB
-1,024      68.0 dB                           55 dB
-2,048      54.8 dB (target missed)           55 dB
-========== ================================= =================================
+========== =================================== =================================
+256        67.2 dB                             55 dB
+512        58.7 dB                             55 dB
+1,024      68.0 dB                             55 dB
+2,048      54.8 dB (target missed)             55 dB
+========== =================================== =================================
 
 The target is missed at 2,048 points on this draw, and ``sdf.sqnr`` fails
 for that reason. Other draws of the same schedule gave 53.5 to 67.9 dB at

@@ -109,10 +109,10 @@ function automatic pk_thr_t m_thresholds(pk_snap_t snap, pk_job job);
   longint m = job.bg * job.w1;
   longint unsigned p = longint'(job.bg) * longint'(job.w2);
   int x = 0;
-  result.mean = m_sat_signed(m_scale(m, e), 36);
+  result.mean = m_sat_signed(m_scale(m, e + 4), 36);
   while (p >= (64'd1 << (28 + 2 * x))) x++;
   result.root  = m_isqrt(p >> (2 * x));
-  result.shift = x + e - 2;
+  result.shift = x + e;
   for (int s = 0; s < 16; s++) begin
     longint ratio;
     longint product;
@@ -164,7 +164,7 @@ function automatic void m_channel(pk_snap_t snap, pk_job job, ref pk_rec_t out[$
   foreach (job.asat[i]) asat |= job.asat[i];
   flags[1] = job.hsat;
   flags[2] = job.clamp || job.nobg;
-  flags[3] = asat;
+  flags[3] = asat && !snap.notpl;
   flags[4] = snap.notpl;
   flags[5] = job.nobg;
 

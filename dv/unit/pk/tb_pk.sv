@@ -161,7 +161,7 @@ module tb_pk;
     job.chan = chan;
     job.slot = (frames.size() - 1) % 2;
     job.frame_index = frames.size() - 1;
-    job.bg = 256;
+    job.bg = 16;
     job.dead = 0;
     job.first_dead = 0;
     job.clamp = 0;

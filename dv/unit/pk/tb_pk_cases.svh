@@ -222,12 +222,12 @@ task automatic formula_case();
     thr = m_thresholds(snap, job);
     e = m_gain_exp(snap);
     g = 2.0 ** e;
-    mean_real = g * (job.bg / 256.0) * job.w1;
+    mean_real = 16.0 * g * (job.bg / 256.0) * job.w1;
     for (int s = 0; s < 16; s++) begin
       real want;
       real got;
       if (job.dseg[s] == 0) continue;
-      sigma_real = 4.0 * g * $sqrt((job.bg / 256.0) * job.w2 * snap.shots / job.dseg[s]);
+      sigma_real = 16.0 * g * $sqrt((job.bg / 256.0) * job.w2 * snap.shots / job.dseg[s]);
       if (sigma_real < 64.0 || sigma_real > 1.0e6 || mean_real > 1.0e6) continue;
       got = thr.sigma[s] / 256.0;
       if (got < sigma_real * 0.99 || got > sigma_real * 1.001 + 0.01) begin
@@ -458,7 +458,7 @@ task automatic case_snr();
   new_frame(snap);
   for (int c = 0; c < 4; c++) begin
     job = job_default(c);
-    job.w2 = 250000 + 187500 * c;
+    job.w2 = 15625 + 11719 * c;
     for (int s = 0; s < 16; s++) job.dseg[s] = 400 - 20 * s;
     for (int p = 0; p < 4; p++)
     add_triangle(job, 20.0 + 60 * p + 0.3 * c, 1010.0 + 20 * p + 7 * c, 3.0);
