@@ -9,6 +9,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 SEED       ?= 1
+TEST_JOBS  ?= 4
 
 RTL_INC    := rtl/include
 COMMON_RTL := rtl/common/mdt_rst_sync.v rtl/common/mdt_ram_sp.v \
@@ -30,6 +31,7 @@ KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/top/top.mk
+-include dv/model/unit.mk
 
 .PHONY: all lint test elab check mutants benches clean help list
 
@@ -108,7 +110,7 @@ run-%:
 	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $*
 
 test: $(addprefix bench-,$(BENCHES))
-	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $(TESTS)
+	@TEST_JOBS=$(TEST_JOBS) scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $(TESTS)
 
 check:
 	@BUILD=$(BUILD) scripts/check_all.sh

@@ -38,7 +38,7 @@ grep -E '^ELAB (PASS|FAIL)' "$build/elab.out"
 record "make elab" $rc
 
 # Tests, counted one by one
-make --no-print-directory BUILD="$build" test > "$build/test.out" 2>&1
+make --no-print-directory -j 3 BUILD="$build" test > "$build/test.out" 2>&1
 rc=$?
 grep -E '^(PASS|FAIL|XFAIL|XPASS) ' "$build/test.out"
 tally=$(grep -E '^tests: [0-9]+ passed, [0-9]+ failed' "$build/test.out" | tail -1)

@@ -28,3 +28,7 @@ export HOLD_SLACK_MARGIN = 0.2
 export FILL_CELLS        = sg13g2_fill_1 sg13g2_fill_2
 export CORE_UTILIZATION  = 35
 export PLACE_DENSITY     = 0.55
+
+# The twiddle and pile-up tables are inferred as ROMs and mapped to logic.
+# Every RAM above 4,096 bits is already a macro instance by the RAM wrappers.
+export SYNTH_MEMORY_MAX_BITS = 32768

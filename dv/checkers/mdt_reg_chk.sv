@@ -42,8 +42,10 @@ module mdt_reg_chk #(
   // --------------------------------------------------------------------------
   // APB4 slave
   // --------------------------------------------------------------------------
+  // From the second edge in reset: a simulation that starts with reset low
+  // has no falling edge, so the flops only clear on the first clock edge
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) (!rst_n && $past(!rst_n)) |-> !pready)
   else $error("TEST FAILED: PREADY high in reset");
 
   a_ready_after_reset :

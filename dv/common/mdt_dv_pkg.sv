@@ -10,21 +10,21 @@ package mdt_dv_pkg;
   // Frame settings as firmware writes them
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic [1:0]  size;
-    logic [1:0]  binw;
+    logic [1:0] size;
+    logic [1:0] binw;
     logic [15:0] gate;
-    logic [2:0]  mode;
+    logic [2:0] mode;
     logic [11:0] shots;
     logic [15:0] period;
-    logic [7:0]  lat;
+    logic [7:0] lat;
     logic [15:0] chen;
     logic [15:0] seed;
     logic [10:0] sfwd;
     logic [10:0] sinv;
-    logic [4:0]  xshift;
-    logic [4:0]  fshift;
-    logic [7:0]  pkk;
-    logic [7:0]  pksep;
+    logic [4:0] xshift;
+    logic [4:0] fshift;
+    logic [7:0] pkk;
+    logic [7:0] pksep;
     logic [MDT_TAPS*MDT_COEF_W-1:0] coef;
   } mdt_cfg_t;
 
@@ -114,8 +114,19 @@ package mdt_dv_pkg;
     string s;
     s = $sformatf(
         "bins=%0d binw=%0d gate=%0d mode=%0d shots=%0d period=%0d lat=%0d chen=%04h",
-        cfg_bins(cfg), cfg_binw_lsb(cfg), cfg.gate, cfg.mode, cfg.shots, cfg.period, cfg.lat,
-        cfg.chen);
+        cfg_bins(
+            cfg
+        ),
+        cfg_binw_lsb(
+            cfg
+        ),
+        cfg.gate,
+        cfg.mode,
+        cfg.shots,
+        cfg.period,
+        cfg.lat,
+        cfg.chen
+    );
     s = {
       s,
       $sformatf(
@@ -129,7 +140,7 @@ package mdt_dv_pkg;
       )
     };
     for (int j = 0; j < MDT_TAPS; j++)
-      s = {s, $sformatf("%0d%s", cfg_coef(cfg, j), (j < MDT_TAPS - 1) ? "," : "")};
+    s = {s, $sformatf("%0d%s", cfg_coef(cfg, j), (j < MDT_TAPS - 1) ? "," : "")};
     return s;
   endfunction
 
@@ -184,7 +195,7 @@ package mdt_dv_pkg;
     // Knuth for small means, normal approximation above 30
     function int poisson(real mean);
       real limit, prod;
-      int  k;
+      int k;
       if (mean <= 0.0) return 0;
       if (mean > 30.0) begin
         k = int'($floor(mean + $sqrt(mean) * gauss() + 0.5));
@@ -251,14 +262,30 @@ package mdt_dv_pkg;
       );
     return $sformatf(
         "record type=%0d chan=%0d index=%0d flags=%02h frame=%0d snr=%0d range=%0d amp=%0d",
-        rec_type(rec),
-        rec_chan(rec),
-        rec_index(rec),
-        rec_flags(rec),
-        rec_frame(rec),
-        rec_snr(rec),
-        rec_range(rec),
-        rec_amp(rec)
+        rec_type(
+            rec
+        ),
+        rec_chan(
+            rec
+        ),
+        rec_index(
+            rec
+        ),
+        rec_flags(
+            rec
+        ),
+        rec_frame(
+            rec
+        ),
+        rec_snr(
+            rec
+        ),
+        rec_range(
+            rec
+        ),
+        rec_amp(
+            rec
+        )
     );
   endfunction
 
@@ -268,7 +295,7 @@ package mdt_dv_pkg;
   // A self-test arms expect_fail with part of a message to show that a
   // check fires. The matching failure is counted instead of ending the run.
   string expect_fail = "";
-  int    expect_hits = 0;
+  int expect_hits = 0;
 
   function automatic void dv_fail(string msg);
     if (expect_fail != "" && dv_contains(msg, expect_fail)) begin
@@ -283,7 +310,7 @@ package mdt_dv_pkg;
   function automatic bit dv_contains(string text, string part);
     if (part.len() > text.len()) return 0;
     for (int i = 0; i + part.len() <= text.len(); i++)
-      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    if (text.substr(i, i + part.len() - 1) == part) return 1;
     return 0;
   endfunction
 

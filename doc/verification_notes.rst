@@ -1,0 +1,210 @@
+=========================================
+Meerschaum-DTOF Lane Model Notes
+=========================================
+
+1 Lane model
+============
+
+The package ``mdt_lane_model_pkg`` (``dv/model/mdt_lane_model_pkg.sv``) is a
+bit-exact, transaction-level model of one processing lane. It takes one job
+at a time as plain arrays and returns arrays and records. It is written from
+the Arithmetic sections of the Lane Front, Transforms and Peak Detection
+datasheets and from the Interface Specification, section "Records". No RTL
+body was read to write it. The pile-up tables and the twiddle table are
+regenerated from their formulas inside the package.
+
+The following table lists the entry points.
+
+========================= =====================================================
+Function                  Result
+========================= =====================================================
+``lm_cfg``                frame settings, ``from_snap()`` and ``to_snap()``
+                          use the snapshot offsets of ``mdt_defs.vh``
+``lm_coates``             one live bin of the Coates correction, with asat
+``lm_pil``                corrected bins, per-bin asat and the channel summary
+                          (``pack_info()`` gives the ``pil_info`` word)
+``lm_fir``                PULSE filter output of one data job
+``lm_pulse_weights``      W1, W2 and length 16 of the snapshot coefficients
+``lm_template_job``       template spectrum as stored by ``mdt_xsp``, the
+                          template saturation flag, W1, W2 and L
+``lm_ffw``                forward transform of one job, stream order
+``lm_xsp``                spectrum product of one data job
+``lm_fiv``                inverse transform, natural order
+``lm_coded``              CODED correlation of one data job
+``lm_peak``               thresholds, echoes and the packed records
+``lm_channel``            the whole lane for one data job
+========================= =====================================================
+
+The transform stages are evaluated on the N positions of one job. A stage
+with delay D returns the sum of positions i and i + D at position i and the
+difference at position i + D, which is the order in which the feedback
+memory delivers them to the next stage. Side-band asat travels with each
+position. In PULSE mode the transforms are exact delays, so the model skips
+them.
+
+Code that also imports ``mdt_dv_pkg`` should call the functions with the
+package scope, because both packages hold the shared localparams.
+
+2 Self-test
+===========
+
+The bench ``lmodel`` (``dv/model/tb_lane_model.sv``) compares the model with
+float64 arithmetic written independently in the bench. The cases coates and
+sqnr also feed a deliberately wrong result (a 3 LSB error, a correlation
+shifted by one lag) to their own check and fail if it is accepted.
+
+The following table lists the cases.
+
+================ ==============================================================
+Case             Check
+================ ==============================================================
+coates           every pair h + e <= 4,095 at S = 4,095 and 200,000 random
+                 pairs within 2 LSB of -16 S ln(1 - h/D), the case S = 620,
+                 h = 619, D - h = 1 gives 63,783
+pil              48 first-photon channels at every size in both modes, every
+                 live bin within 2 LSB of float64, clamp, dead, dseg and hsat
+                 recomputed, background within 33 LSB (U12.8) of the float
+                 lower median, directed clamp, all-early and hsat channels
+fir              40 jobs with random coefficients, data and shifts, exact
+                 against real arithmetic, saturation and asat
+ffw              random, signed and constant blocks at every size, spectrum
+                 within 8 LSB (rms 2 LSB) of the DFT, inverse within 8 LSB
+                 of the float IDFT, asat on an unscaled full-scale block
+sqnr             256-chip random binary template, three full-scale random
+                 histograms per size, correlation SQNR at least 55 dB with
+                 the reset schedules
+peak_rules       separation, tie, plateau, first four, edges, dead-bin
+                 window, CODED lag limit, NOTPL and NOBG records, field
+                 packing, thresholds against the float formula
+peak_pulse       48 PULSE channels, ranges within 1/16 bin of the float64
+                 parabolic vertex on 99 % of echoes with float SNR >= 10
+peak_coded       the same for 48 CODED channels
+snapshot         settings round trip through the snapshot bus
+================ ==============================================================
+
+The following table gives the figures measured by ``make test-lmodel``.
+
+==================================== ==========================================
+Figure                               Value
+==================================== ==========================================
+Coates worst error, S = 4,095        1.0649 LSB at h = 437, D - h = 259
+SQNR, worst of three, 256 points     73.8 dB
+SQNR, worst of three, 512 points     69.1 dB
+SQNR, worst of three, 1,024 points   71.4 dB
+SQNR, worst of three, 2,048 points   64.7 dB
+PULSE ranges beyond 1/16 bin         0 of 175
+CODED ranges beyond 1/16 bin         6 of 146 (4.1 %), target 1 %
+==================================== ==========================================
+
+The peak cases choose their settings the way firmware would: the smallest
+FIR shift, or the fewest forward halvings and the smallest product shift,
+that leave the channel free of arithmetic saturation. The thresholds use the
+model's own background, so the float side of the peak cases checks the
+threshold arithmetic and the ranges, not the background estimate.
+
+3 Lane against model
+====================
+
+The bench ``lvm`` (``dv/model/tb_lane_vs_model.sv``) drives ``mdt_lane``
+with a hand-built lane stream and compares every record bit-exactly with
+``lm_channel``. Each frame writes its snapshot slot, sends a template job
+when a CODED frame needs one, one data job per channel and the flush job. A
+slot is rewritten only after every record of the frame that last used it has
+arrived. The cases are ``pulse`` (eight frames, all sizes, both pile-up
+modes), ``coded`` (the same in CODED mode) and ``mixed`` (PULSE, NOTPL and
+CODED frames interleaved, 20 % input gaps). The ASAT flag of a NOTPL record
+is not compared (case Q1 below). The plusarg ``+trace`` prints the first and
+last sample of every job.
+
+The following table gives the results of ``make test-lvm`` on the current
+RTL. Every record arrived, in the expected number and order, and no bound
+checker fired.
+
+====== ======= ========== ====================================================
+Case   Records Mismatches Fields that differ
+====== ======= ========== ====================================================
+pulse  96      96         snr only
+coded  64      64         snr only
+mixed  50      47         snr, and the echo lags of one FIRST_PHOTON channel
+                          with early shots
+====== ======= ========== ====================================================
+
+Type, channel, index, flags, frame, range and amplitude agree bit for bit in
+the pulse and coded cases, so the pile-up correction, the filter, the three
+transforms and the detection agree with the model at every size. The snr
+field of the lane is about a quarter of the value of the Peak Detection
+datasheet, section 3.8 (model 42,499, lane 10,622 for c0 = 1,756 in frame 0,
+channel 0 of the pulse case; the ratio is 4.001 on every record). In the
+mixed case, frame 0, channel 6 (PULSE, FIRST_PHOTON, N = 512, S = 1,500,
+156 early shots) the model reports echoes at ranges 1,184 and 2,816 with
+amplitudes 38 and 30, and the lane reports 5,888 and 7,612 with amplitudes
+73 and 120, so the lane threshold of that channel is higher than the
+datasheet value. The three cases are known failures until the lane is
+fixed.
+
+4 Datasheet questions
+=====================
+
+Each case gives the input, what the text allows and what the model assumes.
+
+Q1. NOTPL record ASAT.
+   A CODED frame prepared without a valid template still streams its data
+   through ``mdt_ffw``, ``mdt_xsp`` and ``mdt_fiv``. ``mdt_xsp`` then
+   multiplies by template RAM contents that are undefined after reset, and
+   the template saturation flag has never been cleared. The Peak Detection
+   datasheet defines ASAT as the OR over the channel's samples, so the flag
+   of the NOTPL record depends on undefined state. The model marks it
+   undefined and the lane bench masks it. A defined rule (for example, ASAT
+   cleared or forced from ``mdt_pil`` alone when NOTPL is set) would make it
+   checkable.
+
+Q2. CLAMP without a clamp bin.
+   Every shot early (S = 100, early = 100, every h = 0) makes bin 0 dead, so
+   m = 0 and NOBG is set while ``pil_info`` clamp is 0. The Peak Detection
+   datasheet row "pil_info clamp, and always together with NOBG" can be read
+   as "NOBG implies CLAMP" or as a statement that clamp always brings NOBG,
+   which is not true for a clamp in the last segment. The model follows the
+   block decisions (one no-echo record with CLAMP and NOBG), so
+   CLAMP = clamp OR nobg and this record has flags 0x24.
+
+Q3. NOTPL bit in a PULSE snapshot.
+   The scheduler sets NOTPL only for CODED frames, but the Peak Detection
+   datasheet takes the flag and the no-candidate rule from the snapshot bit
+   in either mode. The model uses the snapshot bit as it stands.
+
+Q4. First dead bin after a clamp on the last bin.
+   A clamp on bin N - 1 leaves no dead bin. The model reports dead = 0 and
+   first_dead = 0, excludes segment 15 for the clamp, and applies no
+   dead-bin window in ``mdt_pk``, so a maximum next to the clamp bin can be
+   reported.
+
+Q5. FIR asat of the sample that saturates.
+   The Lane Front datasheet ORs the unit's saturation "of any earlier
+   sample of the same job" into the side-band, and separately says a
+   limited sample sets asat. The model sets asat on the limited sample and
+   keeps it to the end of the job. Records see only the OR over the channel,
+   so the two readings give the same records.
+
+5 Known issues and weaknesses
+=============================
+
+``lvm.pulse``, ``lvm.coded`` and ``lvm.mixed`` fail on the mismatches of
+section 3.
+
+``lmodel.peak_coded`` fails its target. With realistic counts (a few tens
+of counts a bin with echoes of a few hundred) the CODED chain reaches only
+37 to 61 dB against the float correlation after gain tuning, and 6 of 146
+echoes at float SNR 10 or more land more than 1/16 bin from the float
+vertex. The Transforms datasheet reports the same limitation for low-count
+histograms. The case is a known failure. No NumPy cross-check of the model was written;
+the float64 references are real-valued SystemVerilog in the bench.
+
+The float side of the peak cases uses the model's background and the
+model's choice of lag. A wrong background or a missed maximum is caught by
+the ``pil`` and ``peak_rules`` cases and by the lane bench, not by the range
+comparison.
+
+The model evaluates a job alone. Effects that depend on neighbouring jobs
+(priming after reset or after a size change, the twiddle slot contention
+while a frame of the other parity drains) are outside it and are checked
+only by the lane bench and the unit benches.

@@ -1,0 +1,405 @@
+// ============================================================================
+// tb_lane_vs_model.sv : mdt_lane records against the lane model
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_lane_vs_model;
+
+  import mdt_lane_model_pkg::*;
+
+  localparam int WATCHDOG = 3_000_000;
+  localparam int MAX_FRAMES = 16;
+
+  // ==========================================================================
+  // Clock, reset, lane
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #6.25 clk = ~clk;
+
+  logic                    lane_valid = 1'b0;
+  logic [   MDT_PIL_W-1:0] lane_data = '0;
+  logic [    MDT_SB_W-1:0] lane_sb = '0;
+  logic [   MDT_CNT_W-1:0] lane_early = '0;
+  logic [2*MDT_SNAP_W-1:0] sch_snap = '0;
+  wire                     pk_rec_valid;
+  wire  [   MDT_REC_W-1:0] pk_rec_data;
+  wire                     pk_rec_last;
+
+  mdt_lane u_lane (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lane_valid  (lane_valid),
+      .lane_data   (lane_data),
+      .lane_sb     (lane_sb),
+      .lane_early  (lane_early),
+      .sch_snap    (sch_snap),
+      .pk_rec_valid(pk_rec_valid),
+      .pk_rec_data (pk_rec_data),
+      .pk_rec_last (pk_rec_last)
+  );
+
+  int cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $display("TEST FAILED: watchdog at %0d cycles", cycles);
+      $fatal(1);
+    end
+  end
+
+  // ==========================================================================
+  // Random numbers and stimulus knobs
+  // ==========================================================================
+  longint unsigned rng_state = 64'h2545_F491_4F6C_DD1D;
+  int gap_percent = 0;
+
+  function automatic longint unsigned rnd64();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic longint rnd_range(longint lo, longint hi);
+    longint unsigned span;
+    span = hi - lo + 1;
+    return lo + longint'(rnd64() % span);
+  endfunction
+
+  function automatic real rnd_unit();
+    return (real'(rnd64() >> 11) + 0.5) / 9007199254740992.0;
+  endfunction
+
+  // ==========================================================================
+  // Expected records and comparison
+  // ==========================================================================
+  typedef struct {
+    bit [MDT_REC_W-1:0] rec;
+    bit                 last;
+    bit                 asat_defined;
+    int                 frame;
+  } expect_t;
+
+  expect_t expected            [         $];
+  int      frame_pending       [MAX_FRAMES];
+  int      records_seen = 0;
+  int      mismatches = 0;
+  int      mismatch_limit = 20;
+
+  function automatic string rec_text(bit [MDT_REC_W-1:0] rec);
+    return $sformatf(
+        "type %0d ch %0d idx %0d flags %02h frame %0d snr %0d range %0d amp %0d",
+        rec[3:0],
+        rec[7:4],
+        rec[9:8],
+        rec[19:12],
+        rec[47:32],
+        rec[63:48],
+        rec[82:64],
+        $signed(
+            rec[113:96]
+        )
+    );
+  endfunction
+
+  bit trace_jobs = 0;
+  always @(posedge clk)
+    if (trace_jobs && lane_valid && (lane_sb[MDT_SB_FIRST] || lane_sb[MDT_SB_LAST]))
+      $display(
+          "%0d lane sample first %0d last %0d job %0d",
+          cycles,
+          lane_sb[MDT_SB_FIRST],
+          lane_sb[MDT_SB_LAST],
+          lane_sb[MDT_SB_JOB_LSB+:2]
+      );
+
+  always @(posedge clk) begin
+    if (rst_n && pk_rec_valid) begin
+      expect_t e;
+      bit [MDT_REC_W-1:0] mask;
+      records_seen++;
+      if (expected.size() == 0) begin
+        $display("MISMATCH unexpected record: %s", rec_text(pk_rec_data));
+        mismatches++;
+      end else begin
+        e = expected.pop_front();
+        mask = '1;
+        if (!e.asat_defined) mask[MDT_REC_FLAGS_LSB+MDT_RFLAG_ASAT] = 1'b0;
+        if (((pk_rec_data ^ e.rec) & mask) != 0 || pk_rec_last != e.last) begin
+          mismatches++;
+          if (mismatches <= mismatch_limit) begin
+            $display("MISMATCH frame %0d", e.frame);
+            $display("  expected %s last %0d", rec_text(e.rec), e.last);
+            $display("  seen     %s last %0d", rec_text(pk_rec_data), pk_rec_last);
+          end
+        end
+        frame_pending[e.frame]--;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stream driving
+  // ==========================================================================
+  // One sample a cycle from a queue, so the stream never depends on the
+  // scheduling of the feeding task.
+  typedef struct {
+    longint              data;
+    logic [MDT_SB_W-1:0] sb;
+    int                  early;
+  } sample_t;
+
+  sample_t feed_queue[$];
+
+  always @(posedge clk) begin
+    sample_t smp;
+    if (feed_queue.size() > 0 && !(gap_percent > 0 && rnd_range(0, 99) < gap_percent)) begin
+      smp = feed_queue.pop_front();
+      lane_valid <= 1'b1;
+      lane_data  <= MDT_PIL_W'(smp.data);
+      lane_sb    <= smp.sb;
+      lane_early <= smp.sb[MDT_SB_FIRST] ? MDT_CNT_W'(smp.early) : MDT_CNT_W'(rnd64());
+    end else begin
+      lane_valid <= 1'b0;
+      lane_data  <= MDT_PIL_W'(rnd64());
+      lane_sb    <= MDT_SB_W'(rnd64());
+    end
+  end
+
+  task automatic send_job(input longint samples[], input int chan, input int job, input bit slot,
+                          input int early);
+    sample_t smp;
+    int count;
+    count = samples.size();
+    for (int i = 0; i < count; i++) begin
+      smp.data = samples[i];
+      smp.sb = '0;
+      smp.sb[MDT_SB_FIRST] = (i == 0);
+      smp.sb[MDT_SB_LAST] = (i == count - 1);
+      smp.sb[MDT_SB_CHAN_LSB+:MDT_CHAN_W] = MDT_CHAN_W'(chan);
+      smp.sb[MDT_SB_JOB_LSB+:2] = 2'(job);
+      smp.sb[MDT_SB_SNAP] = slot;
+      smp.early = early;
+      feed_queue.push_back(smp);
+    end
+  endtask
+
+  task automatic wait_fed();
+    while (feed_queue.size() > 0) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Frame plan
+  // ==========================================================================
+  lm_template lane_tpl = null;
+  longint     template_samples[256];
+
+  task automatic set_slot(input bit slot, input lm_cfg cfg);
+    sch_snap[slot*MDT_SNAP_W+:MDT_SNAP_W] <= cfg.to_snap();
+    @(posedge clk);
+  endtask
+
+  task automatic wait_frame(input int frame);
+    int limit;
+    limit = 0;
+    while (frame_pending[frame] > 0) begin
+      @(posedge clk);
+      limit++;
+      if (limit > 200000) begin
+        $display("TEST FAILED: frame %0d still owes %0d records", frame, frame_pending[frame]);
+        $fatal(1);
+      end
+    end
+  endtask
+
+  // Histogram of one channel: ambient plus echoes, first-photon or counted
+  function automatic void make_hist(lm_cfg cfg, int style, ref longint h[], output int early);
+    int  n;
+    real rate[];
+    real cum;
+    n = cfg.num_bins();
+    rate = new[n];
+    h = new[n];
+    foreach (rate[k]) rate[k] = cfg.first_photon ? 0.0004 : 0.04;
+    for (int echo = 0; echo < 1 + style % 4; echo++) begin
+      int  at;
+      real amp;
+      at  = int'(rnd_range(8, n - 40));
+      amp = (cfg.first_photon ? 0.01 : 0.2) * (0.2 + 3.0 * rnd_unit());
+      for (int k = at - 5; k <= at + 5; k++)
+      if (k >= 0 && k < n) rate[k] += amp * $exp(-real'((k - at) * (k - at)) / 3.0);
+    end
+    early = 0;
+    foreach (h[k]) h[k] = 0;
+    if (!cfg.first_photon) begin
+      foreach (h[k]) begin
+        real mean;
+        mean = rate[k] * real'(cfg.shots);
+        h[k] = longint'($floor(mean + $sqrt(mean) * 2.0 * (rnd_unit() - 0.5) * 1.7 + 0.5));
+        if (h[k] < 0) h[k] = 0;
+        if (h[k] > 4095) h[k] = 4095;
+      end
+      if (style == 7) h[n/3] = 4095;
+      return;
+    end
+    for (int s = 0; s < cfg.shots; s++) begin
+      real target;
+      if (style == 5 && rnd_unit() < 0.1) begin
+        early++;
+        continue;
+      end
+      target = -$ln(rnd_unit());
+      cum = 0.0;
+      for (int k = 0; k < n; k++) begin
+        cum += rate[k];
+        if (cum > target) begin
+          h[k]++;
+          break;
+        end
+      end
+    end
+    // clamp: more counts than armed shots left in one bin
+    if (style == 6) begin
+      int at, left;
+      at   = n / 2 + int'(rnd_range(0, n / 4));
+      left = cfg.shots - early;
+      for (int k = 0; k < at; k++) left -= int'(h[k]);
+      if (left > 0) h[at] = left + 3;
+      if (h[at] > 4095) h[at] = 4095;
+    end
+  endfunction
+
+  task automatic run_frame(input int frame, input lm_cfg cfg, input int channels[$],
+                           input bit new_template);
+    bit slot;
+    int n;
+    longint zeros[];
+    slot = frame % 2;
+    n = cfg.num_bins();
+    cfg.frame = frame;
+    if (frame >= 2) wait_frame(frame - 2);
+    set_slot(slot, cfg);
+
+    if (cfg.coded && new_template && !cfg.notpl) begin
+      longint tpl_job[];
+      tpl_job = new[n];
+      foreach (tpl_job[i]) tpl_job[i] = (i < 256) ? template_samples[i] : 0;
+      lane_tpl = lm_template_job(cfg, template_samples);
+      send_job(tpl_job, 0, MDT_JOB_TPL, slot, 0);
+    end
+
+    foreach (channels[c]) begin
+      longint h[];
+      int early;
+      lm_peak_result res;
+      make_hist(cfg, int'(rnd_range(0, 7)), h, early);
+      res = lm_channel(cfg, h, early, channels[c], cfg.notpl ? null : lane_tpl);
+      foreach (res.records[i]) begin
+        expect_t e;
+        e.rec = res.records[i];
+        e.last = (i == res.records.size() - 1);
+        e.asat_defined = res.asat_defined;
+        e.frame = frame;
+        expected.push_back(e);
+        frame_pending[frame]++;
+      end
+      $display("frame %0d %s %s N=%0d ch %0d early %0d: %0d records", frame,
+               cfg.coded ? "CODED" : "PULSE", cfg.first_photon ? "FIRST" : "MULTI", n, channels[c],
+               early, res.records.size());
+      send_job(h, channels[c], MDT_JOB_DATA, slot, early);
+    end
+
+    zeros = new[2 * (n - 1) + 16];
+    foreach (zeros[i]) zeros[i] = 0;
+    send_job(zeros, 0, MDT_JOB_FLUSH, slot, 0);
+  endtask
+
+  function automatic lm_cfg frame_cfg(int size_code, bit coded, bit first_photon);
+    lm_cfg cfg;
+    cfg = new();
+    cfg.size_code = size_code;
+    cfg.coded = coded;
+    cfg.first_photon = first_photon;
+    cfg.shots = first_photon ? 1500 : 400;
+    cfg.pk_k = 8'h50;
+    cfg.pk_sep = 5;
+    cfg.fshift = 10;
+    foreach (cfg.coef[j])
+    cfg.coef[j] = int'($floor(1500.0 * $exp(-real'((2 * j - 15) * (2 * j - 15)) / 20.0) + 0.5));
+    if (coded) begin
+      cfg.sfwd   = 11'h0FF;
+      cfg.sinv   = 11'h180;
+      cfg.xshift = 4;
+    end
+    return cfg;
+  endfunction
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+  initial begin
+    string test;
+    int channels[$];
+    lm_cfg cfg;
+
+    if (!$value$plusargs("test=%s", test)) test = "pulse";
+    trace_jobs = $test$plusargs("trace");
+    foreach (frame_pending[f]) frame_pending[f] = 0;
+    foreach (template_samples[i]) template_samples[i] = 0;
+    for (int p = 0; p < 6; p++) begin
+      int at;
+      at = (p == 0) ? 3 : int'(rnd_range(3, 200));
+      for (int i = at - 3; i <= at + 3; i++)
+      template_samples[i] = lm_sat(
+          template_samples[i] + longint'(12000.0 * $exp(-real'((i - at) * (i - at)) / 2.0)), 16);
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    case (test)
+      "pulse": begin
+        channels = '{0, 2, 4};
+        for (int f = 0; f < 8; f++) run_frame(f, frame_cfg(f % 4, 0, f / 4), channels, 0);
+      end
+      "coded": begin
+        channels = '{1, 3};
+        for (int f = 0; f < 8; f++) run_frame(f, frame_cfg(f % 4, 1, f / 4), channels, 1);
+      end
+      "mixed": begin
+        gap_percent = 20;
+        channels = '{5, 6};
+        run_frame(0, frame_cfg(1, 0, 1), channels, 0);
+        cfg = frame_cfg(1, 1, 0);
+        cfg.notpl = 1;
+        run_frame(1, cfg, channels, 0);
+        run_frame(2, frame_cfg(0, 1, 1), channels, 1);
+        run_frame(3, frame_cfg(0, 1, 0), channels, 0);
+        run_frame(4, frame_cfg(3, 0, 0), channels, 0);
+        run_frame(5, frame_cfg(2, 1, 1), channels, 1);
+        run_frame(6, frame_cfg(2, 0, 1), channels, 0);
+      end
+      default: begin
+        $display("TEST FAILED: unknown case %s", test);
+        $fatal(1);
+      end
+    endcase
+
+    wait_fed();
+    for (int f = 0; f < MAX_FRAMES; f++) wait_frame(f);
+    repeat (100) @(posedge clk);
+    $display("records seen %0d, expected left %0d, mismatches %0d", records_seen, expected.size(),
+             mismatches);
+    if (mismatches != 0 || expected.size() != 0) begin
+      $display("TEST FAILED: %0d record mismatches", mismatches);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1355 @@
+// ============================================================================
+// tb_mdt_top.sv : top-level testbench with firmware-style cases
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_mdt_top;
+
+  import mdt_dv_pkg::*;
+
+  // repository root, set by the build
+  localparam string DV_ROOT = `MDT_DV_ROOT;
+  import mdt_ref_pkg::*;
+
+  localparam NC = 16;
+  localparam RING_BASE = 32'h8000_0000;
+
+  // ==========================================================================
+  // Clock, reset, DUT ports
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #6.25 clk = ~clk;
+
+  wire  [   NC-1:0] bfm_valid;
+  wire  [NC*16-1:0] bfm_time;
+  wire  [   NC-1:0] bfm_last;
+  logic [   NC-1:0] force_valid = '0;
+  logic [NC*16-1:0] force_time = '0;
+  wire  [   NC-1:0] tdc_valid = bfm_valid | force_valid;
+  wire  [NC*16-1:0] tdc_time = force_valid != '0 ? force_time : bfm_time;
+  wire  [   NC-1:0] tdc_last = bfm_last;
+
+  wire              laser_fire;
+  wire  [      7:0] laser_dither;
+  wire  [     15:0] laser_shot_id;
+  wire              shot_go;
+  wire  [     31:0] shot_cycle;
+  wire  [      7:0] shot_dither;
+  wire  [     15:0] shot_id;
+
+  wire  [     11:0] paddr;
+  wire psel, penable, pwrite;
+  wire [31:0] pwdata;
+  wire [ 3:0] pstrb;
+  wire [ 2:0] pprot;
+  wire [31:0] prdata;
+  wire pready, pslverr;
+
+  wire awvalid, awready, awlock;
+  wire [3:0] awid, awcache, awqos, awregion;
+  wire [31:0] awaddr;
+  wire [ 7:0] awlen;
+  wire [2:0] awsize, awprot;
+  wire [1:0] awburst;
+  wire wvalid, wready, wlast;
+  wire [63:0] wdata;
+  wire [ 7:0] wstrb;
+  wire bvalid, bready;
+  wire [3:0] bid;
+  wire [1:0] bresp;
+  wire       irq;
+
+  mdt_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tdc_valid     (tdc_valid),
+      .tdc_time      (tdc_time),
+      .tdc_last      (tdc_last),
+      .laser_fire    (laser_fire),
+      .laser_dither  (laser_dither),
+      .laser_shot_id (laser_shot_id),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .m_axi_awvalid (awvalid),
+      .m_axi_awready (awready),
+      .m_axi_awid    (awid),
+      .m_axi_awaddr  (awaddr),
+      .m_axi_awlen   (awlen),
+      .m_axi_awsize  (awsize),
+      .m_axi_awburst (awburst),
+      .m_axi_awlock  (awlock),
+      .m_axi_awcache (awcache),
+      .m_axi_awprot  (awprot),
+      .m_axi_awqos   (awqos),
+      .m_axi_awregion(awregion),
+      .m_axi_wvalid  (wvalid),
+      .m_axi_wready  (wready),
+      .m_axi_wdata   (wdata),
+      .m_axi_wstrb   (wstrb),
+      .m_axi_wlast   (wlast),
+      .m_axi_bvalid  (bvalid),
+      .m_axi_bready  (bready),
+      .m_axi_bid     (bid),
+      .m_axi_bresp   (bresp),
+      .irq           (irq)
+  );
+
+  // ==========================================================================
+  // Bus-functional models, monitors
+  // ==========================================================================
+  mdt_laser_bfm #(
+      .NC(NC)
+  ) u_laser (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .laser_fire   (laser_fire),
+      .laser_dither (laser_dither),
+      .laser_shot_id(laser_shot_id),
+      .tdc_last     (tdc_last),
+      .shot_go      (shot_go),
+      .shot_cycle   (shot_cycle),
+      .shot_dither  (shot_dither),
+      .shot_id      (shot_id)
+  );
+
+  mdt_tdc_bfm #(
+      .NC(NC)
+  ) u_tdc (
+      .clk        (clk),
+      .shot_go    (shot_go),
+      .shot_cycle (shot_cycle),
+      .shot_dither(shot_dither),
+      .shot_id    (shot_id),
+      .tdc_valid  (bfm_valid),
+      .tdc_time   (bfm_time),
+      .tdc_last   (bfm_last)
+  );
+
+  mdt_tdc_contract_chk #(
+      .NC(NC)
+  ) u_contract (
+      .clk         (clk),
+      .laser_fire  (laser_fire),
+      .laser_dither(laser_dither),
+      .tdc_valid   (bfm_valid),
+      .tdc_time    (bfm_time),
+      .tdc_last    (bfm_last)
+  );
+
+  mdt_apb_bfm u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  mdt_axi_mem u_mem (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .awvalid (awvalid),
+      .awready (awready),
+      .awid    (awid),
+      .awaddr  (awaddr),
+      .awlen   (awlen),
+      .awsize  (awsize),
+      .awburst (awburst),
+      .awlock  (awlock),
+      .awcache (awcache),
+      .awprot  (awprot),
+      .awqos   (awqos),
+      .awregion(awregion),
+      .wvalid  (wvalid),
+      .wready  (wready),
+      .wdata   (wdata),
+      .wstrb   (wstrb),
+      .wlast   (wlast),
+      .bvalid  (bvalid),
+      .bready  (bready),
+      .bid     (bid),
+      .bresp   (bresp)
+  );
+
+  mdt_watchdog u_wd (.clk(clk));
+  mdt_latency_mon u_lat ();
+
+  mdt_ref_model model = new();
+
+  `include "mdt_ring_reader.svh"
+
+  // Reset: laser and AXI write outputs quiet, bready low. Checked from the
+  // second edge in reset, because flops start from random values and the
+  // first rising edge is what clears them if rst_n never fell.
+  int reset_edges = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) reset_edges <= 0;
+    else reset_edges <= reset_edges + 1;
+    if (!rst_n && reset_edges > 0 && (laser_fire !== 1'b0 || bready !== 1'b0 || pready !== 1'b0))
+      dv_fail($sformatf(
+              "in reset: laser_fire %b, m_axi_bready %b, pready %b", laser_fire, bready, pready));
+  end
+
+  // AXI constant outputs
+  always @(posedge clk) begin
+    if (rst_n && awvalid === 1'b1 &&
+        (awlock !== 1'b0 || awcache !== 4'b0011 || awprot !== 3'b000 || awqos !== 4'h0 ||
+         awregion !== 4'h0))
+      dv_fail("AXI constant address outputs differ from the specification");
+    if (rst_n && wvalid === 1'b1 && wstrb !== 8'hFF) dv_fail("WSTRB not all ones");
+  end
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+  string             test_name;
+  mdt_cfg_t          cfg_now;
+  mdt_cfg_t          cfg_old;
+  bit                cfg_changing = 0;
+  bit                cfg_new_seen = 0;
+  int                frames_checked = 0;
+  int                frames_dropped = 0;
+  int                next_frame = 0;
+  int                sat_total = 0;
+  int                stall_frames = 0;
+  int                rec_dropped = 0;
+  int                rec_offered = 0;
+  bit                expect_tmo = 0;
+  bit                drops_free = 1;
+  bit                allow_rec_drop = 0;
+  int                poll_cycles = 400;
+  int                float_fd = 0;
+  string             float_path;
+  string             stim_path;
+  logic      [127:0] pending_recs       [ $];
+  mdt_evt_t          ev_store           [ $];
+  mdt_shot_t         shot_by_id         [int];
+  int                fire_cycle_of      [int];
+  int                last_oog           [NC];
+  int                last_accepted      [NC];
+  int                history_start = 0;
+  int                clamp_records = 0;
+  int                nobg_records = 0;
+  int                asat_records = 0;
+
+  // ==========================================================================
+  // Register access helpers
+  // ==========================================================================
+  task automatic configure_now(input mdt_cfg_t cfg);
+    u_apb.wr(MDT_ADDR_CFG_MODE, cfg.mode);
+    u_apb.wr(MDT_ADDR_CFG_BINS, cfg_bins(cfg));
+    u_apb.wr(MDT_ADDR_CFG_BINW, cfg_binw_lsb(cfg));
+    u_apb.wr(MDT_ADDR_CFG_GATE, cfg.gate);
+    u_apb.wr(MDT_ADDR_CFG_SHOTS, cfg.shots);
+    u_apb.wr(MDT_ADDR_CFG_PERIOD, cfg.period);
+    u_apb.wr(MDT_ADDR_CFG_TDC_LAT, cfg.lat);
+    u_apb.wr(MDT_ADDR_CFG_CH_EN, cfg.chen);
+    u_apb.wr(MDT_ADDR_CFG_SEED, cfg.seed);
+    u_apb.wr(MDT_ADDR_CFG_SFWD, cfg.sfwd);
+    u_apb.wr(MDT_ADDR_CFG_SINV, cfg.sinv);
+    u_apb.wr(MDT_ADDR_CFG_XSHIFT, cfg.xshift);
+    u_apb.wr(MDT_ADDR_CFG_FSHIFT, cfg.fshift);
+    u_apb.wr(MDT_ADDR_CFG_PK_K, cfg.pkk);
+    u_apb.wr(MDT_ADDR_CFG_PK_SEP, cfg.pksep);
+    for (int j = 0; j < MDT_TAPS; j++) u_apb.wr(MDT_ADDR_FIR_COEF + 4 * j, cfg_coef(cfg, j));
+    cfg_now = cfg;
+    bfm_follow(cfg);
+  endtask
+
+  task automatic bfm_follow(input mdt_cfg_t cfg);
+    u_laser.period       = cfg.period;
+    u_laser.chen         = cfg.chen;
+    u_laser.dither_check = cfg.mode[MDT_MODE_DITHER] ? 2 : 1;
+    u_tdc.lat_max        = (cfg.lat == 0) ? 1 : cfg.lat;
+    u_tdc.lat_min        = 1;
+    u_contract.lat_max   = u_tdc.lat_max;
+  endtask
+
+  task automatic load_template(input int samples[MDT_TPL_LEN]);
+    u_apb.wr(MDT_ADDR_TPL_INDEX, 0);
+    for (int i = 0; i < MDT_TPL_LEN; i++) begin
+      u_apb.wr(MDT_ADDR_TPL_DATA, samples[i] & 32'hFFFF);
+      model.tpl_write(i, samples[i]);
+    end
+    u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+    model.tpl_load();
+    if (float_fd != 0) begin
+      string line;
+      line = "TPL";
+      for (int i = 0; i < MDT_TPL_LEN; i++) line = {line, $sformatf(" %0d", samples[i])};
+      $fdisplay(float_fd, "%s", line);
+    end
+  endtask
+
+  task automatic wait_sweep_done();
+    logic [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      u_apb.rd(MDT_ADDR_STATUS, status);
+      polls++;
+      if (polls > 200) dv_fail("STATUS.SWEEP stays high");
+      repeat (16) @(negedge clk);
+    end while (status[MDT_STATUS_SWEEP]);
+  endtask
+
+  task automatic start_run();
+    u_laser.seed_lfsr(cfg_now.seed);
+    u_laser.restart();
+    u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    forget_history();
+  endtask
+
+  task automatic forget_history();
+    history_start = u_wd.cycle;
+    u_tdc.driven_q.delete();
+    u_tdc.shots_q.delete();
+    ev_store.delete();
+    shot_by_id.delete();
+    fire_cycle_of.delete();
+    pending_recs.delete();
+    model.reset();
+    next_frame = 0;
+    ring_tail  = 0;
+    u_mem.slot_unread.delete();
+  endtask
+
+  // ==========================================================================
+  // Frame checking
+  // ==========================================================================
+  // Shots fired before the last reset and their events belong to no frame
+  task automatic collect_stimulus();
+    while (u_tdc.shots_q.size() > 0) begin
+      mdt_shot_t shot;
+      shot = u_tdc.shots_q.pop_front();
+      if (int'(shot.cycle) >= history_start) shot_by_id[int'(shot.id)] = shot;
+    end
+    while (u_tdc.driven_q.size() > 0) begin
+      mdt_evt_t ev;
+      ev = u_tdc.driven_q.pop_front();
+      if (int'(ev.cycle) - int'(ev.rel) >= history_start) ev_store.push_back(ev);
+    end
+  endtask
+
+  // Runs the model for one frame under one setting candidate
+  task automatic model_frame(input mdt_cfg_t cfg, input int frame);
+    int first, shots;
+    shots = int'(cfg.shots);
+    first = frame * shots;
+    model.frame_begin(cfg, frame, first);
+    for (int s = first; s < first + shots; s++) begin
+      if (!shot_by_id.exists(s))
+        dv_fail($sformatf("frame %0d: shot %0d was never fired", frame, s));
+      model.add_shot(shot_by_id[s]);
+    end
+    foreach (ev_store[i])
+      if (int'(ev_store[i].shot) >= first && int'(ev_store[i].shot) < first + shots)
+        model.add_event(ev_store[i]);
+    model.frame_end();
+  endtask
+
+  function automatic bit model_matches(logic [127:0] recs[$]);
+    int got[NC];
+    for (int c = 0; c < NC; c++) got[c] = 0;
+    foreach (recs[i]) begin
+      int c;
+      c = rec_chan(recs[i]);
+      if (got[c] >= model.expect_recs[c].size()) return 0;
+      if ((model.expect_recs[c][got[c]] & model.compare_mask()) != (recs[i] & model.compare_mask()))
+        return 0;
+      got[c]++;
+    end
+    for (int c = 0; c < NC; c++) if (got[c] != model.expect_recs[c].size()) return 0;
+    return 1;
+  endfunction
+
+  // A frame whose frame record was dropped: its remaining records in order
+  task automatic skipped_frame(input int frame);
+    logic [127:0] recs[$];
+    logic [127:0] keep[$];
+    collect_stimulus();
+    foreach (pending_recs[i]) begin
+      if (rec_frame(pending_recs[i]) == frame) recs.push_back(pending_recs[i]);
+      else keep.push_back(pending_recs[i]);
+    end
+    pending_recs = keep;
+    model_frame(cfg_now, frame);
+    model.check_channel_records(recs, 1);
+    rec_offered += model.total_records + 1;
+    frames_dropped++;
+    $display("frame %0d: frame record dropped, %0d of %0d records in the ring", frame, recs.size(),
+             model.total_records);
+  endtask
+
+  task automatic check_frame(input logic [127:0] frame_rec, input int bcycle);
+    int frame, first_drop;
+    logic [127:0] recs[$];
+    logic [127:0] keep[$];
+    mdt_cfg_t use_cfg;
+    frame = int'(frame_rec[MDT_FREC_FRAME_LSB+:16]);
+    if (frame != next_frame && !allow_rec_drop)
+      dv_fail($sformatf("frame record %0d, expected frame %0d", frame, next_frame));
+    while (next_frame < frame) skipped_frame(next_frame++);
+    next_frame = frame + 1;
+    collect_stimulus();
+
+    foreach (pending_recs[i]) begin
+      if (rec_frame(pending_recs[i]) == frame) recs.push_back(pending_recs[i]);
+      else if (rec_frame(pending_recs[i]) > frame) keep.push_back(pending_recs[i]);
+      else if (!allow_rec_drop)
+        dv_fail($sformatf(
+                "record of frame %0d after frame record %0d", rec_frame(pending_recs[i]), frame));
+    end
+    pending_recs = keep;
+
+    // settings: the current ones, or during a change either set whole
+    use_cfg = cfg_now;
+    if (cfg_changing) begin
+      if (!cfg_new_seen) begin
+        model_frame(cfg_old, frame);
+        if (model_matches(
+                recs
+            ) && frame_rec[MDT_FREC_FLAGS_LSB+MDT_FFLAG_FIRST] == cfg_first(
+                cfg_old
+            )) begin
+          use_cfg = cfg_old;
+        end
+      end
+      if (use_cfg != cfg_old) cfg_new_seen = 1;
+      $display("frame %0d uses the %s settings", frame, (use_cfg == cfg_old) ? "old" : "new");
+    end
+    model_frame(use_cfg, frame);
+    model.check_records(recs, frame_rec, model.total_records - recs.size(), expect_tmo, drops_free);
+    if (!allow_rec_drop && recs.size() != model.total_records)
+      dv_fail($sformatf(
+              "frame %0d: %0d of %0d records in the ring", frame, recs.size(), model.total_records
+              ));
+    rec_offered += model.total_records + 1;
+
+    // latency from the last accepted event to the frame record response
+    if (model.last_accept >= 0) begin
+      u_lat.accepted(frame, cfg_bins(use_cfg), model.last_accept);
+      u_lat.frame_done(frame, bcycle);
+    end
+
+    foreach (recs[i]) begin
+      clamp_records += recs[i][MDT_REC_FLAGS_LSB+MDT_RFLAG_CLAMP];
+      nobg_records += recs[i][MDT_REC_FLAGS_LSB+MDT_RFLAG_NOBG];
+      asat_records += recs[i][MDT_REC_FLAGS_LSB+MDT_RFLAG_ASAT];
+    end
+    sat_total += model.sat_bins;
+    if (frame_rec[MDT_FREC_STALL_LSB+:16] != 0) stall_frames++;
+    for (int c = 0; c < NC; c++) begin
+      last_accepted[c] = model.accepted[c];
+      last_oog[c]      = model.oog[c];
+    end
+    frames_checked++;
+
+    if (float_fd != 0) begin
+      $fdisplay(float_fd, "FRAME %0d %0d %s", frame, frame * int'(use_cfg.shots), cfg_image(use_cfg
+                ));
+      foreach (recs[i]) $fdisplay(float_fd, "REC %032h", recs[i]);
+    end
+    $display("frame %0d checked: %0d records, %0d echoes, %0d accepted events, stall %0d", frame,
+             recs.size(), model.echoes_total, model.total_accepted(),
+             frame_rec[MDT_FREC_STALL_LSB+:16]);
+  endtask
+
+  task automatic poll_ring();
+    int count;
+    ring_poll(count);
+    while (ring_recs.size() > 0) begin
+      logic [127:0] r;
+      int bcycle;
+      r      = ring_recs.pop_front();
+      bcycle = ring_bcycle.pop_front();
+      if (rec_type(r) == MDT_REC_TYPE_FRAME) check_frame(r, bcycle);
+      else pending_recs.push_back(r);
+    end
+  endtask
+
+  // ==========================================================================
+  // Firmware services
+  // ==========================================================================
+  // Polling and programming run in one process each and callers wait for
+  // them, so their code is generated once and not at every call site.
+  int       poll_req = 0;
+  int       poll_ack = 0;
+  int       cfg_req = 0;
+  int       cfg_ack = 0;
+  mdt_cfg_t cfg_arg;
+
+  initial
+    forever begin
+      wait (poll_req != poll_ack || cfg_req != cfg_ack);
+      if (cfg_req != cfg_ack) begin
+        configure_now(cfg_arg);
+        cfg_ack = cfg_req;
+      end
+      if (poll_req != poll_ack) begin
+        poll_ring();
+        poll_ack = poll_req;
+      end
+    end
+
+  task automatic fw_poll();
+    poll_req++;
+    wait (poll_ack == poll_req);
+  endtask
+
+  task automatic configure(input mdt_cfg_t cfg);
+    cfg_arg = cfg;
+    cfg_req++;
+    wait (cfg_ack == cfg_req);
+  endtask
+
+  task automatic run_frames(input int frames);
+    int target;
+    target = frames_checked + frames;
+    while (frames_checked + frames_dropped < target) begin
+      repeat (poll_cycles) @(negedge clk);
+      fw_poll();
+    end
+  endtask
+
+  task automatic stop_and_drain();
+    logic [31:0] status;
+    int polls;
+    u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+    polls = 0;
+    do begin
+      repeat (poll_cycles) @(negedge clk);
+      fw_poll();
+      u_apb.rd(MDT_ADDR_STATUS, status);
+      polls++;
+      if (polls > 2000) dv_fail("block stays busy after STOP");
+    end while (status[MDT_STATUS_RUNNING] || status[MDT_STATUS_BUSY]);
+    fw_poll();
+    if (status[MDT_STATUS_BUF0_LSB+:3] != MDT_BUF_FREE || status[MDT_STATUS_BUF1_LSB+:3] != MDT_BUF_FREE)
+      dv_fail($sformatf("buffers not free when idle, STATUS %08h", status));
+  endtask
+
+  // Every fired frame has its frame record, and the counters agree
+  task automatic final_checks(input int stat_frames_expected);
+    logic [31:0] v;
+    int fired;
+    collect_stimulus();
+    fired = shot_by_id.size() / int'(cfg_now.shots);
+    if (allow_rec_drop) while (next_frame < fired) skipped_frame(next_frame++);
+    if (fired != frames_checked + frames_dropped)
+      dv_fail($sformatf(
+              "%0d frames fired, %0d frame records seen, %0d dropped",
+              fired,
+              frames_checked,
+              frames_dropped
+              ));
+    if (pending_recs.size() != 0 && !allow_rec_drop)
+      dv_fail($sformatf("%0d records without a frame record", pending_recs.size()));
+    u_apb.rd(MDT_ADDR_STAT_FRAMES, v);
+    if (int'(v) != stat_frames_expected)
+      dv_fail($sformatf("STAT_FRAMES %0d, expected %0d", v, stat_frames_expected));
+    u_apb.rd(MDT_ADDR_STAT_SAT, v);
+    if (!allow_rec_drop && int'(v) != sat_total)
+      dv_fail($sformatf("STAT_SAT %0d, expected %0d", v, sat_total));
+    u_apb.rd(MDT_ADDR_STAT_STALL, v);
+    if (!allow_rec_drop && int'(v) != stall_frames)
+      dv_fail($sformatf("STAT_STALL %0d, %0d frame records with stall cycles", v, stall_frames));
+    if (drops_free) begin
+      u_apb.rd(MDT_ADDR_STAT_DROP, v);
+      if (v != 0) dv_fail($sformatf("STAT_DROP %0d where no event may be lost", v));
+    end
+    if (!expect_tmo) begin
+      u_apb.rd(MDT_ADDR_STAT_TMO, v);
+      if (v != 0) dv_fail($sformatf("STAT_SHOT_TMO %0d without a missing last-of-shot", v));
+    end
+    u_apb.rd(MDT_ADDR_STAT_RDROP, v);
+    if (int'(v) != rec_offered - ring_total)
+      dv_fail($sformatf(
+              "STAT_REC_DROP %0d, %0d records offered and %0d read", v, rec_offered, ring_total));
+
+    // rate counters hold the last closed frame, which is the last checked one
+    if (!allow_rec_drop && frames_checked > 0)
+      for (int c = 0; c < NC; c++) begin
+        u_apb.rd(MDT_ADDR_CH_RATE + 4 * c, v);
+        if (int'(v[15:0]) != sat16(last_accepted[c]) || (drops_free && v[31:16] != 0))
+          dv_fail($sformatf("CH_RATE[%0d] %08h, expected %0d accepted", c, v, last_accepted[c]));
+        u_apb.rd(MDT_ADDR_CH_OOG + 4 * c, v);
+        if (int'(v[15:0]) != sat16(last_oog[c]))
+          dv_fail($sformatf("CH_OOG[%0d] %0d, expected %0d", c, v[15:0], last_oog[c]));
+      end
+    u_lat.report();
+    $display("checked %0d frames, %0d records compared", frames_checked, model.checked_records);
+  endtask
+
+  task automatic check_irq(input logic [31:0] enable);
+    logic [31:0] v;
+    u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+    if (((v & enable) != 0) && irq !== 1'b1)
+      dv_fail($sformatf("IRQ_STATUS %02h enabled %02h, irq low", v, enable));
+  endtask
+
+  // ==========================================================================
+  // Float comparison of the ranges
+  // ==========================================================================
+  task automatic float_open();
+    float_path = $sformatf("float_%s.txt", test_name);
+    stim_path  = $sformatf("stim_%s.txt", test_name);
+    float_fd   = $fopen(float_path, "w");
+    if (float_fd == 0) dv_fail("cannot open the float comparison file");
+    u_tdc.open_stim(stim_path);
+  endtask
+
+  task automatic float_check();
+    int rc;
+    string cmd;
+    $fclose(float_fd);
+    float_fd = 0;
+    u_tdc.close_stim();
+    cmd = $sformatf(
+        "python3 %s/dv/model/mdt_float_model.py --stim %s --frames %s",
+        DV_ROOT,
+        stim_path,
+        float_path
+    );
+    rc = $system(cmd);
+    if (rc != 0) dv_fail($sformatf("float model comparison failed (exit %0d)", rc));
+  endtask
+
+  // ==========================================================================
+  // Settings of the cases
+  // ==========================================================================
+  function automatic mdt_cfg_t pulse_cfg(int size, bit first);
+    mdt_cfg_t cfg;
+    int taps[16] = '{200, 600, 1000, 1400, 1600, 1400, 1000, 600, 200, 0, 0, 0, 0, 0, 0, 0};
+    cfg        = cfg_default();
+    cfg.size   = size[1:0];
+    cfg.binw   = MDT_BINW_2;
+    cfg.gate   = 1000;
+    cfg.mode   = first ? 3'b110 : 3'b100;
+    cfg.shots  = first ? 64 : 40;
+    cfg.period = 600;
+    cfg.lat    = 16;
+    cfg.chen   = 16'hFFFF;
+    cfg.seed   = 16'hACE1;
+    cfg.fshift = 8;
+    cfg.pkk    = 8'h50;
+    cfg.pksep  = 4;
+    for (int j = 0; j < 16; j++) cfg = cfg_with_coef(cfg, j, taps[j]);
+    return cfg;
+  endfunction
+
+  function automatic mdt_cfg_t coded_cfg(int size);
+    mdt_cfg_t cfg;
+    cfg        = pulse_cfg(size, 0);
+    // 64-chip template: only the last six forward stages grow it
+    cfg.mode   = 3'b101;
+    cfg.sfwd   = 11'h03C;
+    cfg.sinv   = 11'h180;
+    cfg.xshift = 9;
+    return cfg;
+  endfunction
+
+  // echoes at fixed ranges per channel, ambient light, dead time, foreign lidar
+  task automatic photons_default(input mdt_cfg_t cfg, input real echo_mean, input real ambient);
+    int span;
+    span = cfg_bins(cfg) * cfg_binw_lsb(cfg);
+    u_tdc.clear_photons();
+    u_tdc.directed     = 0;
+    u_tdc.range_lsb    = 50000;
+    u_tdc.dead_lsb     = 40;
+    u_tdc.rate_limit   = 1;
+    u_tdc.last_mode    = 0;
+    u_tdc.foreign_prob = 0.2;
+    u_tdc.foreign_mean = 1.5;
+    u_tdc.foreign_pos  = -1;
+    for (int c = 0; c < NC; c++) begin
+      u_tdc.ambient[c]       = ambient;
+      u_tdc.echo_mean[c][0]  = echo_mean;
+      u_tdc.echo_pos[c][0]   = int'(cfg.gate) + (span / 8) + (span / 40) * c;
+      u_tdc.echo_sigma[c][0] = 2.0;
+      u_tdc.echo_mean[c][1]  = echo_mean / 2.0;
+      u_tdc.echo_pos[c][1]   = int'(cfg.gate) + (span / 2) + (span / 64) * c;
+      u_tdc.echo_sigma[c][1] = 3.0;
+    end
+  endtask
+
+  // The latency bound holds for a memory that answers without stalls, so it
+  // is enforced only with the quiet memory and printed otherwise.
+  task automatic ring_default(input int size);
+    ring_setup(RING_BASE, size);
+    u_mem.aw_stall_pct = 30;
+    u_mem.w_stall_pct  = 30;
+    u_mem.b_delay_max  = 20;
+    u_lat.enforce      = 0;
+  endtask
+
+  task automatic ring_quiet(input int size);
+    ring_setup(RING_BASE, size);
+    u_mem.aw_stall_pct = 0;
+    u_mem.w_stall_pct  = 0;
+    u_mem.b_delay_max  = 0;
+    u_lat.enforce      = 1;
+  endtask
+
+  task automatic enable_irqs();
+    u_apb.wr(MDT_ADDR_IRQ_ENABLE, 32'h3F);
+  endtask
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+  // Random photon frames compared bit-exactly and against the float model
+  task automatic case_random(input int size, input bit first, input bit coded, input int frames);
+    mdt_cfg_t cfg;
+    cfg = coded ? coded_cfg(size) : pulse_cfg(size, first);
+    float_open();
+    configure(cfg);
+    ring_default(1024);
+    enable_irqs();
+    if (coded) begin
+      int tpl[MDT_TPL_LEN];
+      mdt_rng gen;
+      gen = new(64'd77);
+      for (int i = 0; i < MDT_TPL_LEN; i++)
+      tpl[i] = (i < 64) ? ((gen.below(2) == 1) ? 8000 : 0) : 0;
+      load_template(tpl);
+    end
+    photons_default(cfg, first ? 0.25 : 2.0, first ? 5.0 : 200.0);
+    if (coded) begin
+      u_tdc.code_len      = 64;
+      u_tdc.code_chip_lsb = cfg_binw_lsb(cfg);
+      for (int i = 0; i < 64; i++) u_tdc.code_chip[i] = (model.tpl_commit[i] != 0);
+    end
+    start_run();
+    run_frames(frames);
+    stop_and_drain();
+    final_checks(frames_checked);
+    check_irq(32'h3F);
+    float_check();
+  endtask
+
+  // One event per 4 cycles per channel in bursts of 4, all on one bin.
+  // Photons are placed for five frames, so that a frame still in flight at
+  // STOP sees the same load.
+  task automatic case_rate();
+    mdt_cfg_t cfg;
+    cfg        = pulse_cfg(MDT_SIZE_512, 0);
+    cfg.lat    = 255;
+    cfg.period = 400;
+    cfg.shots  = 40;
+    cfg.mode   = 3'b000;
+    configure(cfg);
+    ring_default(1024);
+    u_tdc.clear_photons();
+    u_tdc.directed = 1;
+    u_tdc.last_mode = 2;
+    u_tdc.lat_max = 255;
+    u_contract.lat_max = 255;
+    u_contract.check_rate = 1;
+    for (int s = 0; s < 5 * 40; s++)
+      for (int c = 0; c < NC; c++)
+        for (int k = 0; k < 60; k++)
+          u_tdc.add_directed(s, c, int'(cfg.gate) + 2 * (100 + 7 * c), 16 * (k / 4) + (k % 4) + 1);
+    start_run();
+    run_frames(3);
+    stop_and_drain();
+    final_checks(frames_checked);
+    for (int c = 0; c < NC; c++)
+      if (last_accepted[c] != 40 * 60)
+        dv_fail($sformatf("rate case ch%0d: %0d accepted, %0d sent", c, last_accepted[c], 2400));
+  endtask
+
+  // Acquisition shorter than processing, last shot of every frame dark
+  task automatic case_dark_last(input int size);
+    mdt_cfg_t cfg;
+    cfg        = pulse_cfg(size, 0);
+    cfg.shots  = 8;
+    cfg.period = 400;
+    configure(cfg);
+    ring_quiet(1024);
+    photons_default(cfg, 3.0, 10.0);
+    u_tdc.range_lsb = 30000;
+    u_tdc.dark_shot_mod = 8;
+    u_tdc.dark_shot_phase = 7;
+    start_run();
+    run_frames(4);
+    stop_and_drain();
+    final_checks(frames_checked);
+    if (stall_frames == 0) dv_fail("acquisition shorter than processing caused no stall");
+  endtask
+
+  // Three dark shots at the end of every frame. The latency counts from the
+  // last accepted event, so it includes the dark shots' periods.
+  task automatic case_dark_tail();
+    mdt_cfg_t cfg;
+    cfg        = pulse_cfg(MDT_SIZE_512, 0);
+    cfg.shots  = 16;
+    cfg.period = 600;
+    configure(cfg);
+    ring_quiet(1024);
+    photons_default(cfg, 3.0, 10.0);
+    u_tdc.range_lsb       = 30000;
+    u_tdc.dark_shot_mod   = 16;
+    u_tdc.dark_shot_phase = 13;
+    start_run();
+    run_frames(3);
+    stop_and_drain();
+    final_checks(frames_checked);
+  endtask
+
+  // A foreign photon at the end of the TDC range on every last shot
+  task automatic case_foreign_late(input int size);
+    mdt_cfg_t cfg;
+    cfg        = pulse_cfg(size, 0);
+    cfg.shots  = 20;
+    cfg.period = 700;
+    configure(cfg);
+    ring_quiet(1024);
+    photons_default(cfg, 2.0, 5.0);
+    u_tdc.range_lsb     = 65535;
+    u_tdc.foreign_prob  = 0.0;
+    u_tdc.late_shot_mod = 20;
+    u_tdc.late_ts       = 65500;
+    u_tdc.last_mode     = 2;
+    start_run();
+    run_frames(3);
+    stop_and_drain();
+    final_checks(frames_checked);
+  endtask
+
+  // Mode write mid-frame, then a locked multi-register change
+  task automatic case_mode_switch();
+    mdt_cfg_t cfg, next;
+    cfg = pulse_cfg(MDT_SIZE_512, 0);
+    configure(cfg);
+    ring_default(1024);
+    photons_default(cfg, 2.0, 10.0);
+    start_run();
+    run_frames(1);
+
+    // single register, in the middle of an acquisition
+    while (!laser_fire) @(negedge clk);
+    repeat (int'(cfg.period) * 3) @(negedge clk);
+    cfg_old      = cfg_now;
+    cfg_changing = 1;
+    cfg_new_seen = 0;
+    next         = cfg_now;
+    next.mode    = 3'b110;
+    u_apb.wr(MDT_ADDR_CFG_MODE, next.mode);
+    cfg_now = next;
+    run_frames(3);
+    if (!cfg_new_seen) dv_fail("mode write never took effect");
+
+    // FIR taps and shift under CFG_LOCK, a frame boundary inside the sequence
+    cfg_old      = cfg_now;
+    cfg_new_seen = 0;
+    next         = cfg_now;
+    next.mode    = 3'b100;
+    next.fshift  = 9;
+    for (int j = 0; j < MDT_TAPS; j++)
+      next = cfg_with_coef(next, j, (j < 12) ? 300 + 50 * j : -100);
+    u_apb.wr(MDT_ADDR_CFG_LOCK, 1);
+    u_apb.wr(MDT_ADDR_CFG_MODE, next.mode);
+    for (int j = 0; j < 8; j++) u_apb.wr(MDT_ADDR_FIR_COEF + 4 * j, cfg_coef(next, j));
+    repeat (int'(cfg.period) * int'(cfg.shots)) @(negedge clk);
+    for (int j = 8; j < MDT_TAPS; j++) u_apb.wr(MDT_ADDR_FIR_COEF + 4 * j, cfg_coef(next, j));
+    u_apb.wr(MDT_ADDR_CFG_FSHIFT, next.fshift);
+    u_apb.wr(MDT_ADDR_CFG_LOCK, 0);
+    cfg_now = next;
+    bfm_follow(next);
+    run_frames(4);
+    if (!cfg_new_seen) dv_fail("locked change never took effect");
+    stop_and_drain();
+    final_checks(frames_checked);
+  endtask
+
+  // PULSE frame then STOP: frame record and FRAME_DONE arrive
+  task automatic case_stop();
+    mdt_cfg_t cfg;
+    logic [31:0] v;
+    cfg = pulse_cfg(MDT_SIZE_2048, 0);
+    cfg.shots = 10;
+    configure(cfg);
+    ring_quiet(256);
+    u_apb.wr(MDT_ADDR_IRQ_ENABLE, 32'h1 << MDT_IRQ_FRAME_DONE);
+    photons_default(cfg, 3.0, 10.0);
+    start_run();
+    while (!laser_fire) @(negedge clk);
+    u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+    stop_and_drain();
+    if (frames_checked < 1) dv_fail("no frame record after STOP");
+    u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+    if (!v[MDT_IRQ_FRAME_DONE] || irq !== 1'b1) dv_fail("FRAME_DONE not raised after STOP");
+    u_apb.wr(MDT_ADDR_IRQ_STATUS, 32'h1 << MDT_IRQ_FRAME_DONE);
+    repeat (3) @(negedge clk);
+    if (irq !== 1'b0) dv_fail("irq stays high after the W1C write");
+    final_checks(frames_checked);
+  endtask
+
+  // Reset in mid-traffic, then an APB access and a TDC event in the first
+  // cycle after it
+  task automatic case_reset_mid();
+    mdt_cfg_t cfg;
+    logic [31:0] v;
+    cfg = pulse_cfg(MDT_SIZE_512, 0);
+    configure(cfg);
+    ring_default(1024);
+    photons_default(cfg, 2.0, 20.0);
+    start_run();
+    run_frames(1);
+    repeat (1234) @(negedge clk);
+
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    fork
+      begin
+        rst_n = 1'b1;
+        force_valid = '1;
+        for (int c = 0; c < NC; c++) force_time[16*c+:16] = cfg.gate;
+        @(negedge clk);
+        force_valid = '0;
+      end
+      u_apb.rd_check(MDT_ADDR_ID, MDT_ID_VALUE, 32'hFFFF_FFFF);
+    join
+    forget_history();
+    frames_checked = 0;
+    sat_total      = 0;
+    stall_frames   = 0;
+
+    u_apb.rd_check(MDT_ADDR_CFG_BINS, 2048, 32'hFFFF_FFFF);
+    u_apb.rd_check(MDT_ADDR_RING_HEAD, 0, 32'hFFFF_FFFF);
+    u_apb.rd_check(MDT_ADDR_STAT_FRAMES, 0, 32'hFFFF_FFFF);
+    u_apb.rd(MDT_ADDR_STATUS, v);
+    if (v[MDT_STATUS_RUNNING] || v[MDT_STATUS_TPL_VALID])
+      dv_fail($sformatf("STATUS %08h after reset", v));
+    wait_sweep_done();
+    configure(cfg);
+    ring_default(1024);
+    start_run();
+    run_frames(2);
+    stop_and_drain();
+    final_checks(frames_checked);
+  endtask
+
+  // Every channel on bin 0, on the last bin and just outside the gate
+  task automatic case_corners(input bit first);
+    mdt_cfg_t cfg;
+    int n, w, g;
+    cfg        = pulse_cfg(MDT_SIZE_512, first);
+    cfg.shots  = 8;
+    cfg.period = 800;
+    cfg.binw   = MDT_BINW_4;
+    configure(cfg);
+    ring_default(1024);
+    u_tdc.clear_photons();
+    u_tdc.directed = 1;
+    u_tdc.range_lsb = 65535;
+    u_tdc.last_mode = 1;
+    n = 512;
+    w = 4;
+    g = int'(cfg.gate);
+    for (int f = 0; f < 3; f++)
+      for (int s = 0; s < 8; s++)
+        for (int c = 0; c < NC; c++) begin
+          int id;
+          id = 8 * f + s;
+          case (s % 4)
+            0: u_tdc.add_directed(id, c, g, 2);
+            1: u_tdc.add_directed(id, c, g + n * w - 1, 2);
+            2: begin
+              u_tdc.add_directed(id, c, g - 1, 2);
+              u_tdc.add_directed(id, c, g + n * w, 4);
+            end
+            default: begin
+              u_tdc.add_directed(id, c, g + 4 * c, 2);
+              u_tdc.add_directed(id, c, g + 4 * c + 1, 3);
+            end
+          endcase
+        end
+    start_run();
+    run_frames(3);
+    stop_and_drain();
+    final_checks(frames_checked);
+  endtask
+
+  // Firmware late: the ring fills, one slot stays free, records drop
+  task automatic case_ring_full();
+    mdt_cfg_t cfg;
+    logic [31:0] v;
+    int count;
+    cfg = pulse_cfg(MDT_SIZE_256, 0);
+    cfg.shots = 10;
+    configure(cfg);
+    ring_default(24);
+    allow_rec_drop = 1;
+    photons_default(cfg, 3.0, 10.0);
+    start_run();
+    // no polling for three frames
+    repeat (3 * 10 * int'(cfg.period) + 20000) @(negedge clk);
+    u_apb.rd(MDT_ADDR_RING_HEAD, v);
+    if (v != 23) dv_fail($sformatf("full ring of 24 shows RING_HEAD %0d", v));
+    count = ring_total;
+    fw_poll();
+    if (ring_total - count != 23)
+      dv_fail($sformatf("full ring of 24 gave %0d records", ring_total - count));
+    u_apb.rd(MDT_ADDR_STAT_RDROP, v);
+    if (v == 0) dv_fail("no record dropped on a full ring");
+    u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+    if (!v[MDT_IRQ_REC_DROP]) dv_fail("REC_DROP not raised");
+    poll_cycles = 100;
+    run_frames(2);
+    stop_and_drain();
+    final_checks(frames_checked);
+    if (frames_dropped == 0 && rec_offered == ring_total) dv_fail("ring_full case dropped nothing");
+  endtask
+
+  // Short CODED frames must not hang
+  // High ambient light and a strong near echo in FIRST_PHOTON: the armed
+  // shots run out at the echo, so the clamp, dead bins and NOBG appear
+  task automatic case_pileup();
+    mdt_cfg_t cfg;
+    cfg       = pulse_cfg(MDT_SIZE_512, 1);
+    cfg.shots = 64;
+    configure(cfg);
+    ring_default(1024);
+    photons_default(cfg, 1.0, 10.0);
+    for (int c = 0; c < NC; c++) begin
+      u_tdc.ambient[c]      = 40.0 + 10.0 * c;
+      u_tdc.echo_mean[c][0] = 1.0 + 0.5 * c;
+      u_tdc.echo_pos[c][0]  = int'(cfg.gate) + 100 + 8 * c;
+      u_tdc.echo_mean[c][1] = 0.5;
+    end
+    start_run();
+    run_frames(3);
+    stop_and_drain();
+    final_checks(frames_checked);
+    if (clamp_records == 0 || nobg_records == 0)
+      dv_fail($sformatf(
+              "pile-up case gave %0d CLAMP and %0d NOBG records", clamp_records, nobg_records));
+  endtask
+
+  // Bins at 4,095 in CODED mode: HSAT, STAT_SAT and the transform saturates
+  task automatic case_saturate_coded();
+    mdt_cfg_t cfg;
+    int tpl[MDT_TPL_LEN];
+    cfg        = coded_cfg(MDT_SIZE_512);
+    cfg.lat    = 255;
+    cfg.period = 400;
+    cfg.shots  = 70;
+    cfg.mode   = 3'b001;
+    configure(cfg);
+    ring_default(1024);
+    for (int i = 0; i < MDT_TPL_LEN; i++) tpl[i] = (i < 32) ? 6000 : 0;
+    load_template(tpl);
+    u_tdc.clear_photons();
+    u_tdc.directed = 1;
+    u_tdc.last_mode = 2;
+    u_tdc.lat_max = 255;
+    u_contract.lat_max = 255;
+    for (int s = 0; s < 4 * 70; s++)
+      for (int c = 0; c < NC; c++)
+        for (int k = 0; k < 60; k++)
+          u_tdc.add_directed(s, c, int'(cfg.gate) + 2 * (50 + 9 * c), 16 * (k / 4) + (k % 4) + 1);
+    start_run();
+    run_frames(2);
+    stop_and_drain();
+    final_checks(frames_checked);
+    if (sat_total < 16 * frames_checked || asat_records == 0)
+      dv_fail($sformatf(
+              "saturation case: %0d saturated bins, %0d ASAT records", sat_total, asat_records));
+  endtask
+
+  task automatic case_coded_short();
+    mdt_cfg_t cfg;
+    int tpl[MDT_TPL_LEN];
+    cfg = coded_cfg(MDT_SIZE_512);
+    cfg.shots = 10;
+    cfg.period = 64;
+    configure(cfg);
+    ring_default(1024);
+    for (int i = 0; i < MDT_TPL_LEN; i++) tpl[i] = (i < 32) ? 4000 : 0;
+    load_template(tpl);
+    photons_default(cfg, 2.0, 5.0);
+    u_tdc.range_lsb = 3000;
+    u_tdc.code_len = 32;
+    u_tdc.code_chip_lsb = 2;
+    for (int i = 0; i < 32; i++) u_tdc.code_chip[i] = 1;
+    start_run();
+    run_frames(4);
+    stop_and_drain();
+    final_checks(frames_checked);
+  endtask
+
+  // CODED frame before any template: NOTPL, no echoes, NO_TPL cause
+  task automatic case_no_template();
+    mdt_cfg_t cfg;
+    logic [31:0] v;
+    cfg = coded_cfg(MDT_SIZE_256);
+    cfg.shots = 10;
+    configure(cfg);
+    ring_default(256);
+    photons_default(cfg, 2.0, 5.0);
+    start_run();
+    run_frames(2);
+    stop_and_drain();
+    final_checks(frames_checked);
+    u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+    if (!v[MDT_IRQ_NO_TPL]) dv_fail("NO_TPL not raised");
+  endtask
+
+  // Non-OKAY responses: AXI_ERR, counted, the ring still advances
+  task automatic case_axi_error();
+    mdt_cfg_t cfg;
+    logic [31:0] v;
+    cfg = pulse_cfg(MDT_SIZE_256, 0);
+    cfg.shots = 10;
+    configure(cfg);
+    ring_default(256);
+    u_mem.err_next = 3;
+    photons_default(cfg, 2.0, 5.0);
+    start_run();
+    run_frames(2);
+    stop_and_drain();
+    final_checks(frames_checked);
+    u_apb.rd(MDT_ADDR_STAT_AXIERR, v);
+    if (int'(v) != u_mem.errors_sent)
+      dv_fail($sformatf("STAT_AXI_ERR %0d, %0d sent", v, u_mem.errors_sent));
+    u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+    if (!v[MDT_IRQ_AXI_ERR]) dv_fail("AXI_ERR not raised");
+  endtask
+
+  // Missing last-of-shot on one channel: timeouts
+  task automatic case_shot_timeout();
+    mdt_cfg_t cfg;
+    logic [31:0] v;
+    cfg = pulse_cfg(MDT_SIZE_256, 0);
+    cfg.shots = 4;
+    configure(cfg);
+    ring_default(256);
+    photons_default(cfg, 2.0, 5.0);
+    u_tdc.silent          = 16'h0100;
+    u_laser.no_last_ok    = 16'h0100;
+    u_contract.silent_ok  = 16'h0100;
+    u_laser.spacing_check = 1;
+    expect_tmo            = 1;
+    start_run();
+    run_frames(2);
+    stop_and_drain();
+    final_checks(frames_checked);
+    u_apb.rd(MDT_ADDR_STAT_TMO, v);
+    if (int'(v) != 4 * frames_checked)
+      dv_fail($sformatf("STAT_SHOT_TMO %0d, expected %0d", v, 4 * frames_checked));
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  event case_go;
+  bit   case_done = 0;
+  int   rand_size;
+  bit   rand_first;
+  bit   rand_coded;
+  int   rand_frames;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "pulse_multi_2048";
+    u_wd.set_limit(3000000, {"case ", test_name});
+
+    // reset asserted by an edge, as the asynchronous reset expects
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    u_apb.rd_check(MDT_ADDR_ID, MDT_ID_VALUE, 32'hFFFF_FFFF);
+    wait_sweep_done();
+    rand_size   = dv_contains(test_name, "2048") ? MDT_SIZE_2048 : MDT_SIZE_512;
+    rand_first  = dv_contains(test_name, "first");
+    rand_coded  = dv_contains(test_name, "coded");
+    rand_frames = (rand_size == MDT_SIZE_2048) ? (rand_coded ? 3 : 4) : (rand_coded ? 4 : 6);
+    ->case_go;
+    wait (case_done);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "pulse_multi_2048" || test_name == "pulse_multi_512" || test_name == "pulse_first_2048" || test_name == "pulse_first_512" || test_name == "coded_2048" || test_name == "coded_512") begin
+      case_random(rand_size, rand_first, rand_coded, rand_frames);
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "rate_burst") begin
+      case_rate();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "dark_last_2048" || test_name == "dark_last_512") begin
+      case_dark_last(test_name == "dark_last_2048" ? MDT_SIZE_2048 : MDT_SIZE_512);
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "foreign_late_2048" || test_name == "foreign_late_512") begin
+      case_foreign_late(test_name == "foreign_late_2048" ? MDT_SIZE_2048 : MDT_SIZE_512);
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "mode_switch") begin
+      case_mode_switch();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "stop") begin
+      case_stop();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "reset_mid") begin
+      case_reset_mid();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "corners_multi" || test_name == "corners_first") begin
+      case_corners(test_name == "corners_first");
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "ring_full") begin
+      case_ring_full();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "coded_short") begin
+      case_coded_short();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "no_template") begin
+      case_no_template();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "axi_error") begin
+      case_axi_error();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "dark_tail_512") begin
+      case_dark_tail();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "pileup") begin
+      case_pileup();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "saturate_coded") begin
+      case_saturate_coded();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "shot_timeout") begin
+      case_shot_timeout();
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    if (!(test_name inside {
+                            "pulse_multi_2048",
+                            "pulse_multi_512",
+                            "pulse_first_2048",
+                            "pulse_first_512",
+                            "coded_2048",
+                            "coded_512",
+                            "rate_burst",
+                            "dark_last_2048",
+                            "dark_last_512",
+                            "foreign_late_2048",
+                            "foreign_late_512",
+                            "mode_switch",
+                            "stop",
+                            "reset_mid",
+                            "corners_multi",
+                            "corners_first",
+                            "ring_full",
+                            "coded_short",
+                            "no_template",
+                            "axi_error",
+                            "shot_timeout",
+                            "pileup",
+                            "saturate_coded",
+                            "dark_tail_512"}))
+      dv_fail({"unknown case ", test_name});
+  end
+
+endmodule

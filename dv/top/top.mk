@@ -1,0 +1,52 @@
+# ============================================================================
+# top.mk : top-level bench and testbench self-test bench
+# ============================================================================
+
+DV_COMMON := dv/common/mdt_dv_pkg.sv dv/common/mdt_tdc_bfm.sv dv/common/mdt_laser_bfm.sv \
+             dv/common/mdt_tdc_contract_chk.sv dv/common/mdt_apb_bfm.sv \
+             dv/common/mdt_axi_mem.sv dv/common/mdt_watchdog.sv \
+             dv/common/mdt_latency_mon.sv dv/model/mdt_ref_model.sv
+DV_COMMON_DEPS := dv/common/mdt_ring_reader.svh
+
+# ----------------------------------------------------------------------------
+# Self-test of the BFMs, checkers and reference model
+# ----------------------------------------------------------------------------
+BENCHES     += dvself
+dvself_TOP  := tb_dv_selftest
+dvself_SRCS := $(DV_COMMON) dv/top/tb_dv_selftest.sv
+dvself_DEPS := $(DV_COMMON_DEPS)
+dvself_FLAGS := --timescale 1ns/1ps -DMDT_DV_ROOT=\"$(CURDIR)\"
+
+TESTS += dvself.tdc_random dvself.tdc_rate dvself.tdc_directed dvself.tdc_negative \
+         dvself.apb dvself.axi_mem dvself.ring dvself.model_frame dvself.model_coded dvself.float_model \
+         dvself.latency
+
+# ----------------------------------------------------------------------------
+# Top level, from the integrator's file list
+# ----------------------------------------------------------------------------
+BENCHES   += top
+top_TOP   := tb_mdt_top
+top_SRCS   = $(TOP_SRCS) $(filter-out $(COMMON_CHK),$(wildcard dv/checkers/*.sv)) \
+             $(DV_COMMON) dv/top/tb_mdt_top.sv
+top_DEPS  := rtl/mdt_top.f $(DV_COMMON_DEPS)
+top_FLAGS := --timescale 1ns/1ps -DMDT_DV_ROOT=\"$(CURDIR)\"
+
+TOP_CASES := pulse_multi_2048 pulse_multi_512 pulse_first_2048 pulse_first_512 \
+             coded_2048 coded_512 rate_burst dark_last_2048 dark_last_512 \
+             foreign_late_2048 foreign_late_512 mode_switch stop reset_mid \
+             corners_multi corners_first ring_full coded_short no_template \
+             axi_error shot_timeout pileup saturate_coded dark_tail_512
+TESTS += $(addprefix top.,$(TOP_CASES))
+
+# Latency on every frame of the cases with a memory that does not stall
+LATENCY_CASES := dark_last_2048 dark_last_512 foreign_late_2048 foreign_late_512 stop \
+                 dark_tail_512
+
+.PHONY: top-latency
+top-latency: bench-top
+	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $(addprefix top.,$(LATENCY_CASES)); \
+	  rc=$$?; \
+	  for c in $(LATENCY_CASES); do \
+	    grep -h '^LATENCY-MAX' $(BUILD)/logs/top.$$c.log 2>/dev/null | sed "s/^/$$c: /" \
+	      || echo "$$c: no latency figure"; \
+	  done; exit $$rc
