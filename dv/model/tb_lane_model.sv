@@ -735,7 +735,8 @@ module tb_lane_model;
     res = lm_peak(cfg, info, w, c, 1, 9);
     lags = {};
     expect_lags(res, lags, "notpl");
-    if (rec_field(res.records[0], 12, 8) != 8'h18) fail("notpl flags");
+    // ASAT is 0 in a frame without a template, even with saturated input
+    if (rec_field(res.records[0], 12, 8) != 8'h10) fail("notpl flags");
     cfg.notpl = 0;
     info.nobg = 1;
     info.bg = 0;
