@@ -28,7 +28,7 @@ mdt_ffw      mdt_ffw, mdt_sdf_core, mdt_sdf_bf, mdt_sdf_tw, mdt_sdf_dly,
              mdt_twiddle_rom (generated)
 mdt_xsp      mdt_xsp
 mdt_fiv      mdt_fiv
-mdt_pk       mdt_pk, mdt_pk_thr, mdt_sqrt
+mdt_pk       mdt_pk, mdt_pk_thr, mdt_sqrt, mdt_div (common)
 mdt_wr       mdt_wr
 mdt_reg      mdt_reg, mdt_reg_stat
 lane         mdt_lane
@@ -264,6 +264,13 @@ pending channel summaries. ``fir_info_valid`` pulses with the first output
 sample of every data job. ``pk_rec_valid`` carries at most one record a cycle,
 a channel's records come in range order, and ``pk_rec_last`` marks its final
 record. A channel's records are all out within N cycles of its last sample.
+
+``mdt_pil`` has a fixed latency of 16 cycles and pulses ``pil_info_valid`` 4
+cycles after the last sample of a data job has left. ``mdt_fir`` gives the
+output of sample k 10 cycles after sample k + 15 is taken. ``pil_info`` must
+reach ``mdt_pk`` at least 120 cycles before the channel's first data sample.
+``mdt_pk`` holds a channel's records until its last sample has passed, and the
+last record leaves at most 31 cycles later.
 
 The channel summary ``pil_info`` has these fields.
 

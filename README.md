@@ -1,0 +1,84 @@
+# Meerschaum-DTOF
+
+Meerschaum-DTOF is a 16-channel direct time-of-flight histogramming and
+ranging processor written in Verilog-2005 for IHP SG13G2 at 80 MHz. It fires
+the laser, builds 2,048-bin histograms of 12-bit counts in ping-pong SRAM,
+corrects first-photon pile-up, correlates each channel with a single-pulse
+filter or a coded template, reports up to four echoes per channel and writes
+128-bit point records to a memory ring over AXI4.
+
+```
+ TDC x16 ──> mdt_tdc ──> mdt_hst (32 banks, ping-pong) ──> lane 0 ──┐
+               ^            │ readout + clear             └> lane 1 ─┤
+ laser <── mdt_seq <──> mdt_sch (ownership, snapshots, jobs)         v
+ APB4  <──> mdt_reg (registers, template, statistics, IRQ)       mdt_wr ──> AXI4
+
+ lane: mdt_pil ─> mdt_fir ─> mdt_ffw ─> mdt_xsp ─> mdt_fiv ─> mdt_pk
+```
+
+## Features
+
+- 16 TDC channels with gating, bin mapping (125 ps to 1 ns bins), first-photon
+  or multi-event acquisition, 16-entry FIFOs and drop, rate and
+  out-of-gate counters.
+- One increment engine per channel with a pending-increment merge table,
+  counts saturating at 4,095, clear behind readout and a reset sweep.
+- Laser sequencer with period, shot count, LFSR dither and shot timeout,
+  frame admission under a latency backlog rule and stall counting.
+- Per-frame setting snapshots with CFG_LOCK, buffer ownership FREE, ACQ,
+  DRAIN, READY and PROC, two processing lanes with channel, template and
+  flush jobs.
+- Streaming Coates pile-up correction with reciprocal and log tables, dead-bin
+  and clamp handling and a median background.
+- 16-tap matched filter (PULSE) or radix-2^2 SDF forward and inverse
+  transforms of 256 to 2,048 points with a conjugate template product (CODED).
+- Peak detection with a segment-wise threshold, separation, up to four echoes
+  in range order, parabolic interpolation to 1/256 bin, SNR and flags.
+- APB4 register file with shadowed settings, two template buffers, statistics
+  and one level interrupt; AXI4 64-bit write master with up to eight bursts
+  outstanding.
+
+## Documents
+
+The datasheet is in `doc/`: the interface specification (ports, contracts,
+register map, records, ring and interrupts), the microarchitecture, one
+datasheet per unit group in `doc/units/`, the design review table and the
+known issues.
+
+## Building and testing
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and,
+for the flow targets, the OpenROAD flow with the IHP SG13G2 platform. NumPy
+and SciPy are used by the float models.
+
+Test command: `make check`, which runs `make lint`, `make elab`, `make test`
+and `make mutants` and ends with a line `N passed, N failed`. `.ci/run`
+installs the Python packages and calls it.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on the simulation build, slang on the synthesis build with the SRAM macro views |
+| `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
+| `make test` | every unit and top-level case; `make test-<bench>` runs one bench |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt` |
+| `make formal` | SymbiYosys proofs of the increment merge and of buffer ownership |
+| `make sdf-sqnr` | correlation SQNR per transform size |
+| `make synth`, `make pnr` | the OpenROAD flow from `syn/config.mk` (outside CI) |
+
+## Measured results
+
+The following figures were measured by the named targets. Misses are
+listed in the known-issues document.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, 2,048 bins, last event to frame-record response | 21,500 cycles | 21,173 cycles worst (dark last shot), 20,775 (late foreign photon) | `make top-latency` |
+| Latency, 512 bins | 6,000 cycles | 5,832 cycles worst (dark last shot); 7,211 with three dark shots at the end of the frame | `make top-latency` |
+| Correlation SQNR, full-scale random histograms | 55 dB at every size | 67.2, 58.7, 68.0 and 54.8 dB at 256, 512, 1,024 and 2,048 points | `make sdf-sqnr` |
+| Pile-up output against float64 | 2 LSB | 1.03 LSB worst over 355,971 bins | `make test-pil` (case `pil.sweep`) |
+| Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none, worst FIFO occupancy 2 of 16 | `make test-hst`, `make run-top.rate_burst` |
+| Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | 384 of 384 in the peak unit bench; top-level PULSE MULTI_EVENT and 512-bin FIRST_PHOTON frames pass; 85.5 % in 2,048-bin FIRST_PHOTON frames | `make test-pk`, `make test-top` |
+| Synthesis, IHP SG13G2 | | 802,019 cells, 20.9 mm2 with 7.6 mm2 of SRAM macros; not timed | `make synth` |
+
+Known issues, including missed targets, are listed in the known-issues
+document in `doc/`.
