@@ -989,9 +989,9 @@ module tb_dv_selftest;
     u_tdc.foreign_prob = 0.2;
     u_tdc.foreign_mean = 1.5;
 
-    // thresholds as the Interface Specification gives them (section 9)
-    model.mean_exp_offset = 4;
-    model.sigma_exp_offset = 2;
+    // thresholds exactly as the Interface Specification gives them (section 9)
+    model.mean_exp_offset = 0;
+    model.sigma_exp_offset = 0;
 
     // PULSE, MULTI_EVENT
     fire_shots(80, 600, 1, '1);
