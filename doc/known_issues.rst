@@ -44,6 +44,7 @@ K6    No layout has been run. ``make synth`` maps the full design to
       802,019 cells and 20.9 mm2 including 7.6 mm2 of SRAM macros, above the
       size at which the flow routes in a session, and ``make pnr`` at reduced
       size was not run. No timing figure exists for 80 MHz.
-K7    Coverage collection (90 % lines and branches) is not set up, and the
-      formal proofs (``make formal``) are not part of CI yet.
+K7    Coverage collection (90 % lines and branches, with the test plan's
+      cover points) is not set up, so CI runs no coverage check although
+      every unit runs at the top level. The formal proofs run in CI.
 ===== ======================================================================

@@ -37,6 +37,19 @@ rc=$?
 grep -E '^ELAB (PASS|FAIL)' "$build/elab.out"
 record "make elab" $rc
 
+# Formal proofs, one record per proof target
+for target in formal-hst formal-sch formal-pil; do
+  make --no-print-directory BUILD="$build" "$target" > "$build/$target.out" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$build/$target.out" && ! grep -q 'DONE (FAIL\|DONE (UNKNOWN\|DONE (ERROR' "$build/$target.out"; then
+    rc=0
+  else
+    rc=1
+    tail -20 "$build/$target.out"
+  fi
+  record "make $target" $rc
+done
+
 # Tests, counted one by one
 make --no-print-directory -j 3 BUILD="$build" test > "$build/test.out" 2>&1
 rc=$?

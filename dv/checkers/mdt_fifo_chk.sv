@@ -29,7 +29,9 @@ module mdt_fifo_chk #(
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fifo_push && !fifo_pop) |=> fifo_count == $past(fifo_count) + 1)
+      (fifo_push && !fifo_pop) |=> fifo_count == $past(
+      fifo_count
+  ) + 1)
   else $error("TEST FAILED: FIFO count did not follow a push (%m)");
 
 endmodule

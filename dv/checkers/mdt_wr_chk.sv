@@ -44,7 +44,9 @@ module mdt_wr_chk #(
   // Reset
   // --------------------------------------------------------------------------
   a_quiet_in_reset :
-  assert property (@(posedge clk) (!rst_n && $past(!rst_n)) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  assert property (@(posedge clk) (!rst_n && $past(
+      !rst_n
+  )) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
   else $error("TEST FAILED: AXI valid or ready in reset");
 
   // --------------------------------------------------------------------------

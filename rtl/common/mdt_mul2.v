@@ -15,15 +15,16 @@ module mdt_mul2 (
 
   input wire clk;
   input wire mul_en;
-  input wire signed [A_W-1:0] mul_a;
-  input wire signed [B_W-1:0] mul_b;
-  output wire signed [A_W+B_W-1:0] mul_p;
+  input wire [A_W-1:0] mul_a;
+  input wire [B_W-1:0] mul_b;
+  output wire [A_W+B_W-1:0] mul_p;
 
   reg signed [A_W-1:0] mul_a_s1;
   reg signed [B_W-1:0] mul_b_s1;
   reg signed [A_W+B_W-1:0] mul_p_s2;
 
-  // Operand and product registers, no reset on the datapath
+  // The operands are two's complement. The ports are plain vectors because
+  // Verible cannot format signed non-ANSI port declarations.
   always @(posedge clk) begin
     if (mul_en) begin
       mul_a_s1 <= mul_a;

@@ -45,7 +45,7 @@ module mdt_ram_2p_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({8{1'b0}}),
+          .A_BIST_ADDR({8{1'b0}}),
           .A_BIST_DIN ({8{1'b0}}),
           .A_BIST_BM  ({8{1'b0}}),
           .B_CLK      (clk),
@@ -62,7 +62,7 @@ module mdt_ram_2p_macro (
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR ({8{1'b0}}),
+          .B_BIST_ADDR({8{1'b0}}),
           .B_BIST_DIN ({8{1'b0}}),
           .B_BIST_BM  ({8{1'b0}})
       );
@@ -84,7 +84,7 @@ module mdt_ram_2p_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({8{1'b0}}),
+          .A_BIST_ADDR({8{1'b0}}),
           .A_BIST_DIN ({16{1'b0}}),
           .A_BIST_BM  ({16{1'b0}}),
           .B_CLK      (clk),
@@ -101,7 +101,7 @@ module mdt_ram_2p_macro (
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR ({8{1'b0}}),
+          .B_BIST_ADDR({8{1'b0}}),
           .B_BIST_DIN ({16{1'b0}}),
           .B_BIST_BM  ({16{1'b0}})
       );
@@ -123,7 +123,7 @@ module mdt_ram_2p_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({8{1'b0}}),
+          .A_BIST_ADDR({8{1'b0}}),
           .A_BIST_DIN ({32{1'b0}}),
           .A_BIST_BM  ({32{1'b0}}),
           .B_CLK      (clk),
@@ -140,7 +140,7 @@ module mdt_ram_2p_macro (
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR ({8{1'b0}}),
+          .B_BIST_ADDR({8{1'b0}}),
           .B_BIST_DIN ({32{1'b0}}),
           .B_BIST_BM  ({32{1'b0}})
       );
@@ -162,7 +162,7 @@ module mdt_ram_2p_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({9{1'b0}}),
+          .A_BIST_ADDR({9{1'b0}}),
           .A_BIST_DIN ({8{1'b0}}),
           .A_BIST_BM  ({8{1'b0}}),
           .B_CLK      (clk),
@@ -179,7 +179,7 @@ module mdt_ram_2p_macro (
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR ({9{1'b0}}),
+          .B_BIST_ADDR({9{1'b0}}),
           .B_BIST_DIN ({8{1'b0}}),
           .B_BIST_BM  ({8{1'b0}})
       );
@@ -201,7 +201,7 @@ module mdt_ram_2p_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({9{1'b0}}),
+          .A_BIST_ADDR({9{1'b0}}),
           .A_BIST_DIN ({16{1'b0}}),
           .A_BIST_BM  ({16{1'b0}}),
           .B_CLK      (clk),
@@ -218,7 +218,7 @@ module mdt_ram_2p_macro (
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR ({9{1'b0}}),
+          .B_BIST_ADDR({9{1'b0}}),
           .B_BIST_DIN ({16{1'b0}}),
           .B_BIST_BM  ({16{1'b0}})
       );
@@ -240,7 +240,7 @@ module mdt_ram_2p_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({9{1'b0}}),
+          .A_BIST_ADDR({9{1'b0}}),
           .A_BIST_DIN ({32{1'b0}}),
           .A_BIST_BM  ({32{1'b0}}),
           .B_CLK      (clk),
@@ -257,7 +257,7 @@ module mdt_ram_2p_macro (
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR ({9{1'b0}}),
+          .B_BIST_ADDR({9{1'b0}}),
           .B_BIST_DIN ({32{1'b0}}),
           .B_BIST_BM  ({32{1'b0}})
       );
@@ -279,7 +279,7 @@ module mdt_ram_2p_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({10{1'b0}}),
+          .A_BIST_ADDR({10{1'b0}}),
           .A_BIST_DIN ({16{1'b0}}),
           .A_BIST_BM  ({16{1'b0}}),
           .B_CLK      (clk),
@@ -296,7 +296,7 @@ module mdt_ram_2p_macro (
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR ({10{1'b0}}),
+          .B_BIST_ADDR({10{1'b0}}),
           .B_BIST_DIN ({16{1'b0}}),
           .B_BIST_BM  ({16{1'b0}})
       );
@@ -318,7 +318,7 @@ module mdt_ram_2p_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({10{1'b0}}),
+          .A_BIST_ADDR({10{1'b0}}),
           .A_BIST_DIN ({32{1'b0}}),
           .A_BIST_BM  ({32{1'b0}}),
           .B_CLK      (clk),
@@ -335,7 +335,7 @@ module mdt_ram_2p_macro (
           .B_BIST_MEN (1'b0),
           .B_BIST_WEN (1'b0),
           .B_BIST_REN (1'b0),
-          .B_BIST_ADDR ({10{1'b0}}),
+          .B_BIST_ADDR({10{1'b0}}),
           .B_BIST_DIN ({32{1'b0}}),
           .B_BIST_BM  ({32{1'b0}})
       );

@@ -43,7 +43,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({6{1'b0}}),
+          .A_BIST_ADDR({6{1'b0}}),
           .A_BIST_DIN ({64{1'b0}}),
           .A_BIST_BM  ({64{1'b0}})
       );
@@ -63,7 +63,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({8{1'b0}}),
+          .A_BIST_ADDR({8{1'b0}}),
           .A_BIST_DIN ({8{1'b0}}),
           .A_BIST_BM  ({8{1'b0}})
       );
@@ -83,7 +83,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({8{1'b0}}),
+          .A_BIST_ADDR({8{1'b0}}),
           .A_BIST_DIN ({16{1'b0}}),
           .A_BIST_BM  ({16{1'b0}})
       );
@@ -103,7 +103,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({8{1'b0}}),
+          .A_BIST_ADDR({8{1'b0}}),
           .A_BIST_DIN ({32{1'b0}}),
           .A_BIST_BM  ({32{1'b0}})
       );
@@ -123,7 +123,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({8{1'b0}}),
+          .A_BIST_ADDR({8{1'b0}}),
           .A_BIST_DIN ({48{1'b0}}),
           .A_BIST_BM  ({48{1'b0}})
       );
@@ -143,7 +143,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({8{1'b0}}),
+          .A_BIST_ADDR({8{1'b0}}),
           .A_BIST_DIN ({64{1'b0}}),
           .A_BIST_BM  ({64{1'b0}})
       );
@@ -163,7 +163,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({9{1'b0}}),
+          .A_BIST_ADDR({9{1'b0}}),
           .A_BIST_DIN ({8{1'b0}}),
           .A_BIST_BM  ({8{1'b0}})
       );
@@ -183,7 +183,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({9{1'b0}}),
+          .A_BIST_ADDR({9{1'b0}}),
           .A_BIST_DIN ({16{1'b0}}),
           .A_BIST_BM  ({16{1'b0}})
       );
@@ -203,7 +203,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({9{1'b0}}),
+          .A_BIST_ADDR({9{1'b0}}),
           .A_BIST_DIN ({32{1'b0}}),
           .A_BIST_BM  ({32{1'b0}})
       );
@@ -223,7 +223,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({9{1'b0}}),
+          .A_BIST_ADDR({9{1'b0}}),
           .A_BIST_DIN ({64{1'b0}}),
           .A_BIST_BM  ({64{1'b0}})
       );
@@ -243,7 +243,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({10{1'b0}}),
+          .A_BIST_ADDR({10{1'b0}}),
           .A_BIST_DIN ({8{1'b0}}),
           .A_BIST_BM  ({8{1'b0}})
       );
@@ -263,7 +263,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({10{1'b0}}),
+          .A_BIST_ADDR({10{1'b0}}),
           .A_BIST_DIN ({16{1'b0}}),
           .A_BIST_BM  ({16{1'b0}})
       );
@@ -283,7 +283,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({10{1'b0}}),
+          .A_BIST_ADDR({10{1'b0}}),
           .A_BIST_DIN ({32{1'b0}}),
           .A_BIST_BM  ({32{1'b0}})
       );
@@ -303,7 +303,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({10{1'b0}}),
+          .A_BIST_ADDR({10{1'b0}}),
           .A_BIST_DIN ({64{1'b0}}),
           .A_BIST_BM  ({64{1'b0}})
       );
@@ -323,7 +323,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({11{1'b0}}),
+          .A_BIST_ADDR({11{1'b0}}),
           .A_BIST_DIN ({64{1'b0}}),
           .A_BIST_BM  ({64{1'b0}})
       );
@@ -343,7 +343,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({12{1'b0}}),
+          .A_BIST_ADDR({12{1'b0}}),
           .A_BIST_DIN ({8{1'b0}}),
           .A_BIST_BM  ({8{1'b0}})
       );
@@ -363,7 +363,7 @@ module mdt_ram_sp_macro (
           .A_BIST_MEN (1'b0),
           .A_BIST_WEN (1'b0),
           .A_BIST_REN (1'b0),
-          .A_BIST_ADDR ({12{1'b0}}),
+          .A_BIST_ADDR({12{1'b0}}),
           .A_BIST_DIN ({16{1'b0}}),
           .A_BIST_BM  ({16{1'b0}})
       );

@@ -51,8 +51,9 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and,
 for the flow targets, the OpenROAD flow with the IHP SG13G2 platform. NumPy
 and SciPy are used by the float models.
 
-Test command: `make check`, which runs `make lint`, `make elab`, `make test`
-and `make mutants` and ends with a line `N passed, N failed`. `.ci/run`
+Test command: `make check`, which runs `make lint`, `make elab`, the three
+proofs of `make formal`, `make test` and `make mutants` and ends with a line
+`N passed, N failed`. `.ci/run`
 installs the Python packages and calls it.
 
 | Target | What it does |
