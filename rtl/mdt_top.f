@@ -1,4 +1,6 @@
-# Shipped build of mdt_top, in dependency order
+# ============================================================================
+# mdt_top.f : shipped build of mdt_top, dependency order
+# ============================================================================
 rtl/common/mdt_rst_sync.v
 rtl/common/mdt_ram_sp.v
 rtl/common/mdt_ram_sp_macro.v

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# check_all.sh : lint, test, elab and mutants with one tally
+# check_all.sh : lint, elab, proofs, tests and mutants tallied
 # ============================================================================
 set -u
 build=${BUILD:-build}

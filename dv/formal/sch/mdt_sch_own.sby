@@ -1,3 +1,7 @@
+# ============================================================================
+# mdt_sch_own.sby : buffer ownership proof of mdt_sch
+# ============================================================================
+
 [tasks]
 bmc
 prove
