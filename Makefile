@@ -32,6 +32,8 @@ KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/top/top.mk
 -include dv/model/unit.mk
+-include dv/cover/cover.mk
+-include syn/syn.mk
 
 .PHONY: all lint test elab check mutants benches clean help list
 

@@ -209,9 +209,10 @@ change spanning several registers is applied all at once when CFG_LOCK is
 cleared.
 
 A CODED frame needs a template spectrum made from the current committed
-template at the frame's N and forward scaling schedule. If the stored
-spectrum is stale (LOAD_TPL since it was made) or was made at another N or
-CFG_SCALE_FWD, a template job is queued at preparation. A CODED frame
+template at the frame's N and CFG_SCALE_FWD.AUTO and, with AUTO clear, the
+frame's forward mask. If the stored spectrum is stale (LOAD_TPL since it was
+made) or differs from the frame's snapshot in any of these, a template job
+is queued at preparation. A CODED frame
 prepared with no valid template raises NO_TPL, gets no template job, and
 all its channel records carry the NOTPL flag with no echoes. PULSE frames
 never queue a template job.
@@ -263,10 +264,14 @@ type        3:0       1 echo, 2 no-echo
 channel     7:4       channel
 index       9:8       echo index in range order (0 for no-echo)
 flags       19:12     bit 0 EDGE, 1 HSAT, 2 CLAMP, 3 ASAT, 4 NOTPL, 5 NOBG
+gain        27:20     gain exponent g of section 9.1, signed; 0 in a no-echo
+                      record
 frame       47:32     frame number
 snr         63:48     signal to noise ratio, U8.8, saturating
 range       82:64     range in bins, U11.8 (1/256 bin)
-amplitude   113:96    correlation value at the peak, signed
+amplitude   113:96    correlation value at the peak, signed, in units of
+                      2^g times template (or FIR coefficient) units times
+                      U12.4 counts
 =========== ========= ======================================================
 
 The flags mean: EDGE, the peak is at lag 0, at lag N - 1 or, in PULSE mode, above N - 16,
@@ -336,18 +341,94 @@ CODED mode computes the circular correlation with the template over N bins,
 y[k] = sum over n of t[n] x[(n + k) mod N], through a forward transform, a
 product with the conjugate template spectrum and an inverse transform.
 
-Peaks are local maxima above the threshold T = 16 G (b W1 + k sqrt(b W2 S /
-D_s)), where b is the background in counts per bin (the factor 16 is the
+9.1 Scaling of the transforms
+-----------------------------
+
+The transforms carry 18-bit samples. With CFG_SCALE_FWD.AUTO set (the reset
+value) every job gets its own halving schedule, derived from two bounds that
+are known before its first sample enters the forward transform: the sum S of
+the absolute values of its input samples and their full scale M, both in the
+units of the forward input. With AUTO clear the register masks apply
+unchanged to every job (section 10.2). Flush jobs are never scaled.
+
+The bounds of a job are given in the following table. A is the number of
+events of the channel accepted into its FIFO during the frame (section 5.2,
+saturating at 2^23 - 1), E its early shots, n = log2 N, and TMAX and TSUM
+are the largest absolute value and the sum of absolute values of the
+committed template.
+
+=================== ==========================================================
+Job                 Bounds
+=================== ==========================================================
+data, MULTI_EVENT   S = 16 A, M = 65,535
+data, FIRST_PHOTON  S = floor(16 CFG_SHOTS (lgu(D1) - lgd(max(D2, 1))) x
+                    45,427 / 2^24) + 1 + 2N, plus 65,535 if D2 = 0, with
+                    D1 = CFG_SHOTS - E and D2 = max(D1 - A, 0); M = 65,535
+template            S = TSUM 2^e, M = TMAX 2^e, the template entering shifted
+                    left by e (e = 2 with AUTO clear)
+=================== ==========================================================
+
+For x >= 1 let p = floor(log2 x) and m the 8 bits below the leading one of x
+(x 2^(8 - p) - 256 for p <= 8, floor(x / 2^(p - 8)) - 256 above). Then
+lgd(x) = 256 p + floor(256 log2(1 + m / 256)) and lgu(x) = 256 p +
+ceil(256 log2(1 + (m + 1) / 256)), the lower and upper bounds of 256 log2 x,
+and lgu(0) = 0. 45,427 is ceil(2^16 ln 2). The FIRST_PHOTON bound holds
+because the corrected values of a channel telescope to at most 16
+CFG_SHOTS ln(D1 / D2) plus 2 LSB of rounding per bin and the clamped bin.
+
+The template shift e is the largest value in 0 to 17 with TMAX 2^e <= LIM
+(0 for an all-zero template), where LIM = 130,816 (2^17 - 256) is the
+largest bound a stage may reach. The margin of 255 takes the rounding of
+the stages.
+
+The active stages of a transform are numbered i = 1 to n in processing
+order. Let H_0 = 0 and H_i the least integer H >= 0 with min(S, M 2^i) <=
+LIM 2^H. Forward stage i halves its output when H_i > H_(i-1), so no stage
+halves twice, and the job's forward exponent is H_n. A template job's
+spectrum is stored with its S, M, e and forward exponent, named S_t, M_t,
+e_t and H_t below.
+
+For a data job with bounds S and M and forward exponent H_x, let P = S S_t
+and C = min(S M_t, M S_t). The product shift s is the least s >= 0 with
+P <= LIM 2^(s + H_x + H_t). Let HI_0 = 0 and HI_i the least H >= 0 with
+min(N C, 2^i P) <= LIM 2^(H + s + H_x + H_t). Inverse stage i halves its
+output when HI_i > HI_(i-1).
+
+The correlation output of a channel then approximates 2^g y[k] with the
+gain exponent
+
+    g = n + e_t - H_t - H_x - s - HI_n
+
+in the units of the template samples and of the U12.4 corrected counts.
+With AUTO clear, H_x and H_t are the numbers of set CFG_SCALE_FWD bits of
+active stages, HI_n that of CFG_SCALE_INV, e_t = 2 and s = CFG_SCALE_XSP + 2.
+In PULSE mode g = -CFG_FIR_SHIFT.
+
+9.2 Peaks
+---------
+
+Peaks are local maxima above the threshold
+
+    T = max(16 G (b W1 + k sqrt(b W2 S / D_s)), F),  F = 16 G CFG_PK_MIN C_max,
+
+where G = 2^g, b is the background in counts per bin (the factor 16 is the
 U12.4 scale of the samples, so k counts Poisson standard deviations), W1 and
-W2 are the sum and the sum of squares
-of the FIR coefficients or the template, k = CFG_PK_K, D_s is the armed-shot
-count at the end of the segment under the filter window (S in MULTI_EVENT
-mode), and G is the known power-of-two gain of the path. Of two maxima closer
-than CFG_PK_SEP bins the larger wins, the nearer on a tie, and the first four
-in range order are reported. CODED mode reports no maximum above lag N - L
-(L the template length), and no maximum is reported whose filter window
-touches a dead bin. The range is refined by parabolic interpolation to 1/256
-bin.
+W2 are the sum and the sum of squares of the FIR coefficients or the
+template, C_max the largest absolute coefficient or template sample, k =
+CFG_PK_K, S = CFG_SHOTS and D_s the armed-shot count at the end of the
+segment under the filter window (S in MULTI_EVENT mode). F is the response
+to CFG_PK_MIN photons on the largest coefficient. It keeps single ambient
+photons out where the expected count under the window is near zero, because
+the k-sigma term is a Gaussian approximation that fails there. CFG_PK_MIN = 0
+disables it (F = 0). The SNR of an echo is (c0 - 16 G b W1) / max(16 G
+sqrt(b W2 S / D_s), F), so no SNR is reported from a sigma below the floor.
+
+Of two maxima closer than CFG_PK_SEP bins the smaller is removed, whether or
+not the larger survives, and of two equal ones the later is removed. The
+first four remaining maxima in range order are reported. CODED mode reports
+no maximum above lag N - L (L the template length), and no maximum is
+reported whose filter window touches a dead bin. The range is refined by
+parabolic interpolation to 1/256 bin.
 
 The bit-exact definition of every step is given in the Lane Front, Transforms
 and Peak Detection datasheets.
@@ -386,12 +467,15 @@ Offset    Name              Access Reset        Legal values and meaning
 0x038     CFG_TDC_LAT       RW     16           0 to 255 cycles
 0x03C     CFG_CH_EN         RW     0xFFFF       nonzero channel mask
 0x040     CFG_DITHER_SEED   RW     0xACE1       nonzero
-0x044     CFG_SCALE_FWD     RW     see 10.2     bits 10:0, forward schedule
-0x048     CFG_SCALE_INV     RW     see 10.2     bits 10:0, inverse schedule
+0x044     CFG_SCALE_FWD     RW     0xDFF        bits 10:0 forward mask, bit 11
+                                                AUTO (section 9.1)
+0x048     CFG_SCALE_INV     RW     see 10.2     bits 10:0, inverse mask
 0x04C     CFG_SCALE_XSP     RW     see 10.2     0 to 31, product shift
 0x050     CFG_FIR_SHIFT     RW     8            0 to 31, FIR output shift
 0x054     CFG_PK_K          RW     0x50         U4.4 sigmas
-0x058     CFG_PK_SEP        RW     4            1 to 255 bins
+0x058     CFG_PK_SEP        RW     4            1 to 63 bins
+0x05C     CFG_PK_MIN        RW     3            0 to 255 photons, detection
+                                                floor (section 9.2), 0 off
 0x080+4j  FIR_COEF[j]       RW     0            j = 0 to 15, signed 12 bit in
                                                 bits 11:0, read sign-extended;
                                                 any value whose bits 31:12 are a
@@ -446,10 +530,13 @@ Bits    Name         Meaning
 ------------------------------
 
 Every CFG_* register, FIR_COEF and the scaling schedules take effect at the
-next frame preparation. Bit k of CFG_SCALE_FWD or CFG_SCALE_INV halves, with
-rounding, the output of the transform stage whose feedback delay is 2^k;
-bits of stages unused at the frame's N are ignored. The reset values of the
-schedules and CFG_SCALE_XSP are given in the Transforms datasheet.
+next frame preparation. With CFG_SCALE_FWD.AUTO set every job is scaled by
+the rules of section 9.1, and the masks, CFG_SCALE_INV and CFG_SCALE_XSP are
+ignored. With AUTO clear, bit k of CFG_SCALE_FWD or CFG_SCALE_INV halves,
+with rounding, the output of the transform stage whose feedback delay is
+2^k, for template and data jobs alike; bits of stages unused at the frame's
+N are ignored. The reset values of the masks and CFG_SCALE_XSP are given in
+the Transforms datasheet.
 
 RING_BASE and RING_SIZE can only be written while STATUS.RUNNING and
 STATUS.BUSY are both low; otherwise the write gets PSLVERR. An accepted write
@@ -462,8 +549,11 @@ The block keeps two 256-sample template buffers, one for staging and one
 committed. A write of TPL_DATA stores a sample at TPL_INDEX of the staging
 buffer and then increments TPL_INDEX (modulo 256). LOAD_TPL swaps the two
 buffers, sets TPL_VALID, marks the stored template spectra stale and sets
-TPL_INDEX to 0. LOAD_TPL while STATUS.TPL_JOB is high gets PSLVERR and
-changes nothing.
+TPL_INDEX to 0. The block then reads the new committed buffer once (256
+cycles) to find TMAX and TSUM (section 9.1). STATUS.TPL_JOB is high during
+this scan and while a template job reads the committed buffer, no template
+job starts before the scan is over, and LOAD_TPL while STATUS.TPL_JOB is
+high gets PSLVERR and changes nothing.
 
 11 Interrupts
 =============

@@ -111,9 +111,11 @@ passed on by every later stage (in a butterfly, the OR of both operands).
    output [NC-1:0]            tdc_drop;         // pulse per lost event
    output [NC*MDT_RATE_W-1:0] tdc_rate;         // per channel {out_of_gate, dropped, accepted}, 16 bit each, of the last closed frame
    output [2*NC*MDT_CNT_W-1:0] tdc_early;       // [buffer][channel] early-shot counts
+   output [2*NC*MDT_ACC_W-1:0] tdc_accepted;    // [buffer][channel] events accepted into the FIFO, saturating
 
-``tdc_early`` for buffer b is cleared at the first fire of a frame on b and
-holds its value from that frame's closure until the next frame on b starts.
+``tdc_early`` and ``tdc_accepted`` for buffer b are cleared at the first
+fire of a frame on b and hold their values from that frame's closure until
+the next frame on b starts.
 
 4.2 mdt_hst
 -----------
@@ -186,6 +188,10 @@ write went three cycles earlier.
    input                      tdc_frame_closed;
    input  [15:0]              tdc_frame_drops;
    input  [2*NC*MDT_CNT_W-1:0] tdc_early;
+   input  [2*NC*MDT_ACC_W-1:0] tdc_accepted;
+   input                      reg_tpl_scan;     // template statistics being formed, no template job may start
+   input  [MDT_TMAX_W-1:0]    reg_tpl_tmax;     // max |t| of the committed template, valid while reg_tpl_scan is low
+   input  [MDT_TSUM_W-1:0]    reg_tpl_tsum;     // sum |t| of the committed template
    input  [NL-1:0]            pk_rec_valid, pk_rec_last;
    output [MDT_SNAP_W-1:0]    sch_acq_snap;
    output [2*MDT_SNAP_W-1:0]  sch_snap;
@@ -200,6 +206,7 @@ write went three cycles earlier.
    output [NL*MDT_PIL_W-1:0]  sch_lane_data;
    output [NL*MDT_SB_W-1:0]   sch_lane_sb;
    output [NL*MDT_CNT_W-1:0]  sch_lane_early;   // valid with the first sample of a data job
+   output [NL*MDT_JINFO_W-1:0] sch_lane_info;   // valid with the first sample of a data or template job
    output                     sch_wr_frame_valid;
    output [MDT_REC_W-1:0]     sch_wr_frame;     // frame record, count and REC_DROP flag filled by mdt_wr
    output                     sch_running, sch_busy;
@@ -218,27 +225,42 @@ buffer reads FREE.
 
 ``mdt_lane`` connects the six lane units in a row and has the ports
 ``lane_valid``, ``lane_data[MDT_PIL_W-1:0]``, ``lane_sb``,
-``lane_early[MDT_CNT_W-1:0]``, ``sch_snap``, ``pk_rec_valid``,
-``pk_rec_data[MDT_REC_W-1:0]`` and ``pk_rec_last``.
+``lane_early[MDT_CNT_W-1:0]``, ``lane_info[MDT_JINFO_W-1:0]``, ``sch_snap``,
+``pk_rec_valid``, ``pk_rec_data[MDT_REC_W-1:0]`` and ``pk_rec_last``.
+
+``lane_info`` is valid with the first sample of a job. For a data job it
+holds the accepted count A in bits 22:0. For a template job it holds TMAX in
+bits 15:0 and TSUM in bits 39:16. It is zero for a flush job. ``pil_scale``
+and ``fir_scale`` carry the job's bounds of the Interface Specification,
+section 9.1: S in bits 27:0, M in bits 44:28 and the template shift e in bits
+49:45 (zero for data jobs), and are valid in the cycle of their unit's first
+output sample of the job (zero for flush jobs). ``ffw_gain_valid`` pulses
+once per data job, in job order, with the job's gain exponent g (0 in PULSE
+mode, where ``mdt_pk`` uses -CFG_FIR_SHIFT), no later than the job's first
+sample leaves ``mdt_ffw``.
 
 .. code-block:: verilog
 
    // mdt_pil
    input  lane_valid; input [MDT_PIL_W-1:0] lane_data; input [MDT_SB_W-1:0] lane_sb;
-   input  [MDT_CNT_W-1:0] lane_early; input [2*MDT_SNAP_W-1:0] sch_snap;
+   input  [MDT_CNT_W-1:0] lane_early; input [MDT_JINFO_W-1:0] lane_info;
+   input  [2*MDT_SNAP_W-1:0] sch_snap;
    output pil_valid; output [MDT_PIL_W-1:0] pil_data; output [MDT_SB_W-1:0] pil_sb;
+   output [MDT_XS_W-1:0] pil_scale;
    output pil_info_valid; output [MDT_PINFO_W-1:0] pil_info;
 
    // mdt_fir
    input  pil_valid; input [MDT_PIL_W-1:0] pil_data; input [MDT_SB_W-1:0] pil_sb;
-   input  [2*MDT_SNAP_W-1:0] sch_snap;
+   input  [MDT_XS_W-1:0] pil_scale; input [2*MDT_SNAP_W-1:0] sch_snap;
    output fir_valid; output signed [MDT_DATA_W-1:0] fir_data; output [MDT_SB_W-1:0] fir_sb;
+   output [MDT_XS_W-1:0] fir_scale;
    output fir_info_valid; output [MDT_FINFO_W-1:0] fir_info;
 
    // mdt_ffw (parameter MAX_BINS)
    input  fir_valid; input [MDT_DATA_W-1:0] fir_data; input [MDT_SB_W-1:0] fir_sb;
-   input  [2*MDT_SNAP_W-1:0] sch_snap;
+   input  [MDT_XS_W-1:0] fir_scale; input [2*MDT_SNAP_W-1:0] sch_snap;
    output ffw_valid; output [MDT_DATA_W-1:0] ffw_re, ffw_im; output [MDT_SB_W-1:0] ffw_sb;
+   output ffw_gain_valid; output signed [MDT_GAIN_W-1:0] ffw_gain;
 
    // mdt_xsp (parameter MAX_BINS)
    input  ffw_valid; input [MDT_DATA_W-1:0] ffw_re, ffw_im; input [MDT_SB_W-1:0] ffw_sb;
@@ -254,6 +276,7 @@ buffer reads FREE.
    input  fiv_valid; input [MDT_DATA_W-1:0] fiv_data; input [MDT_SB_W-1:0] fiv_sb;
    input  pil_info_valid; input [MDT_PINFO_W-1:0] pil_info;
    input  fir_info_valid; input [MDT_FINFO_W-1:0] fir_info;
+   input  ffw_gain_valid; input signed [MDT_GAIN_W-1:0] ffw_gain;
    input  [2*MDT_SNAP_W-1:0] sch_snap;
    output pk_rec_valid; output [MDT_REC_W-1:0] pk_rec_data; output pk_rec_last;
 
@@ -290,7 +313,8 @@ dseg        242:51    16 x 12 bit, D at the end of each segment (CFG_SHOTS in MU
 =========== ========= =======================================================
 
 The filter weights ``fir_info`` are W1 (signed, bits 23:0), W2 (unsigned,
-bits 63:24) and the weight length (bits 72:64). In PULSE mode they are the
+bits 63:24), the weight length (bits 72:64) and C_max, the largest absolute
+weight (unsigned, bits 88:73). In PULSE mode they are the
 sum and the sum of squares of the snapshot's FIR coefficients and the length
 16. In CODED mode they are the values recorded by the last template job:
 sum and sum of squares of the committed template and L, its last nonzero
@@ -335,6 +359,9 @@ sample index plus one.
    input                      sch_tpl_rd_en;
    input  [MDT_TPL_AW-1:0]    sch_tpl_rd_addr;
    input                      sch_tpl_job, sch_running, sch_busy, sch_no_template;
+   output                     reg_tpl_scan;     // statistics scan after LOAD_TPL
+   output [MDT_TMAX_W-1:0]    reg_tpl_tmax;
+   output [MDT_TSUM_W-1:0]    reg_tpl_tsum;
    input  [2*MDT_BUF_STATE_W-1:0] sch_buf_state;
    input                      hst_sweep_busy;
    input  [NL-1:0]            hst_sat_inc;

@@ -47,6 +47,11 @@ localparam MDT_BG_W          = 20;
 localparam MDT_W1_W          = 24;
 localparam MDT_W2_W          = 40;
 localparam MDT_TLEN_W        = 9;
+localparam MDT_ACC_W         = 23;
+localparam MDT_PKMIN_W       = 8;
+localparam MDT_GAIN_W        = 8;
+localparam MDT_TMAX_W        = 16;
+localparam MDT_TSUM_W        = 24;
 localparam MDT_TDC_FIFO_DEPTH = 16;
 localparam MDT_SHOT_TIMEOUT  = 1024;
 localparam MDT_SWEEP_WORDS   = 1024;
@@ -117,11 +122,36 @@ localparam MDT_CFG_FSHIFT_LSB   = 102;
 localparam MDT_CFG_PKK_LSB      = 107;
 localparam MDT_CFG_PKSEP_LSB    = 115;
 localparam MDT_CFG_COEF_LSB     = 123;
-localparam MDT_CFG_W            = 315;
+localparam MDT_CFG_AUTO         = 315;
+localparam MDT_CFG_PKMIN_LSB    = 316;
+localparam MDT_CFG_W            = 324;
 
-localparam MDT_SNAP_NOTPL       = 315;
-localparam MDT_SNAP_FRAME_LSB   = 316;
-localparam MDT_SNAP_W           = 332;
+localparam MDT_SNAP_NOTPL       = 324;
+localparam MDT_SNAP_FRAME_LSB   = 325;
+localparam MDT_SNAP_W           = 341;
+
+// ----------------------------------------------------------------------------
+// Job information from mdt_sch to a lane, valid with a job's first sample
+// ----------------------------------------------------------------------------
+localparam MDT_JINFO_ACC_LSB    = 0;
+localparam MDT_JINFO_TMAX_LSB   = 0;
+localparam MDT_JINFO_TSUM_LSB   = 16;
+localparam MDT_JINFO_W          = 40;
+
+// ----------------------------------------------------------------------------
+// Scaling bounds from mdt_pil through mdt_fir to mdt_ffw
+// ----------------------------------------------------------------------------
+localparam MDT_XS_SUM_LSB       = 0;
+localparam MDT_XS_SUM_W         = 28;
+localparam MDT_XS_MAX_LSB       = 28;
+localparam MDT_XS_MAX_W         = 17;
+localparam MDT_XS_TSHIFT_LSB    = 45;
+localparam MDT_XS_TSHIFT_W      = 5;
+localparam MDT_XS_W             = 50;
+
+localparam MDT_SCALE_LIM        = 130816;
+localparam MDT_DATA_FULL        = 65535;
+localparam MDT_LN2_Q16          = 45427;
 
 // ----------------------------------------------------------------------------
 // Channel summary from mdt_pil to mdt_pk
@@ -144,7 +174,8 @@ localparam MDT_PINFO_W          = 243;
 localparam MDT_FINFO_W1_LSB     = 0;
 localparam MDT_FINFO_W2_LSB     = 24;
 localparam MDT_FINFO_LEN_LSB    = 64;
-localparam MDT_FINFO_W          = 73;
+localparam MDT_FINFO_CMAX_LSB   = 73;
+localparam MDT_FINFO_W          = 89;
 
 // ----------------------------------------------------------------------------
 // Register addresses (byte offsets)
@@ -170,6 +201,7 @@ localparam MDT_ADDR_CFG_XSHIFT  = 12'h04C;
 localparam MDT_ADDR_CFG_FSHIFT  = 12'h050;
 localparam MDT_ADDR_CFG_PK_K    = 12'h054;
 localparam MDT_ADDR_CFG_PK_SEP  = 12'h058;
+localparam MDT_ADDR_CFG_PK_MIN  = 12'h05C;
 localparam MDT_ADDR_FIR_COEF    = 12'h080;
 localparam MDT_ADDR_RING_BASE   = 12'h100;
 localparam MDT_ADDR_RING_SIZE   = 12'h104;
@@ -231,6 +263,10 @@ localparam MDT_RST_XSHIFT       = 5'd11;
 localparam MDT_RST_FSHIFT       = 5'd8;
 localparam MDT_RST_PKK          = 8'h50;
 localparam MDT_RST_PKSEP        = 8'd4;
+localparam MDT_RST_AUTO         = 1'b1;
+localparam MDT_RST_PKMIN        = 8'd3;
+localparam MDT_PKSEP_MAX        = 8'd63;
+localparam MDT_SFWD_AUTO_BIT    = 11;
 localparam MDT_RST_RING_SIZE    = 16'd4096;
 
 localparam MDT_PERIOD_MIN       = 16'd32;
@@ -246,6 +282,7 @@ localparam MDT_REC_TYPE_LSB     = 0;
 localparam MDT_REC_CHAN_LSB     = 4;
 localparam MDT_REC_INDEX_LSB    = 8;
 localparam MDT_REC_FLAGS_LSB    = 12;
+localparam MDT_REC_GAIN_LSB     = 20;
 localparam MDT_REC_FRAME_LSB    = 32;
 localparam MDT_REC_SNR_LSB      = 48;
 localparam MDT_REC_RANGE_LSB    = 64;
