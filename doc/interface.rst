@@ -386,13 +386,21 @@ order. Let H_0 = 0 and H_i the least integer H >= 0 with min(S, M 2^i) <=
 LIM 2^H. Forward stage i halves its output when H_i > H_(i-1), so no stage
 halves twice, and the job's forward exponent is H_n. A template job's
 spectrum is stored with its S, M, e and forward exponent, named S_t, M_t,
-e_t and H_t below.
+e_t and H_t below, and with its peak T_pk, the largest |re| + |im| over the
+stored (conjugated) spectrum samples.
 
-For a data job with bounds S and M and forward exponent H_x, let P = S S_t
-and C = min(S M_t, M S_t). The product shift s is the least s >= 0 with
-P <= LIM 2^(s + H_x + H_t). Let HI_0 = 0 and HI_i the least H >= 0 with
-min(N C, 2^i P) <= LIM 2^(H + s + H_x + H_t). Inverse stage i halves its
-output when HI_i > HI_(i-1).
+For a data job with bounds S and M and forward exponent H_x, let P = S
+min(S_t, T_pk 2^H_t) and C = min(S M_t, M S_t). The product shift s is the
+least s >= 0 with P <= LIM 2^(s + H_x + H_t). Let HI_0 = 0 and HI_i the
+least H >= 0 with min(N C, 2^i P) <= LIM 2^(H + s + H_x + H_t). Inverse
+stage i halves its output when HI_i > HI_(i-1).
+
+The bounds are worst cases, and a template of both signs has a spectrum and
+a correlation far below them, so the inverse transform keeps three fraction
+bits. The product is rounded to 1/8 LSB, the inverse stages carry 21-bit
+samples (18 integer and 3 fraction bits, with LIM applying to the integer
+part), and the output is rounded once to 18 bits. Every rounding of the
+transforms is half to even. The Transforms datasheet gives the bit detail.
 
 The correlation output of a channel then approximates 2^g y[k] with the
 gain exponent

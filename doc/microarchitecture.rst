@@ -237,7 +237,9 @@ section 9.1: S in bits 27:0, M in bits 44:28 and the template shift e in bits
 output sample of the job (zero for flush jobs). ``ffw_gain_valid`` pulses
 once per data job, in job order, with the job's gain exponent g (0 in PULSE
 mode, where ``mdt_pk`` uses -CFG_FIR_SHIFT), no later than the job's first
-sample leaves ``mdt_ffw``.
+sample enters ``mdt_fiv``. The gain depends on the peak of the stored
+template spectrum, which is known only when the template job's last sample
+has passed ``mdt_xsp``.
 
 .. code-block:: verilog
 
