@@ -9,6 +9,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= $(shell nproc)
 SEED       ?= 1
+VL_EXTRA_FLAGS ?=
 TEST_JOBS  ?= 4
 
 RTL_INC    := rtl/include
@@ -22,7 +23,7 @@ COMMON_CHK := dv/checkers/mdt_fifo_chk.sv dv/checkers/mdt_ram_chk.sv
 VL_BUILD_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
                   -Wno-style --x-assign unique --x-initial unique \
                   -DMDT_RAM_MODEL -I$(RTL_INC) -Idv/common -Idv/model \
-                  -Idv/checkers -CFLAGS -O1
+                  -Idv/checkers -CFLAGS -O1 $(VL_EXTRA_FLAGS)
 VL_RUN_FLAGS   := +verilator+rand+reset+2
 
 BENCHES :=

@@ -24,8 +24,10 @@ run_case() {
     echo "no binary for bench $bench" > "$log"
     rc=1
   else
+    cov_arg=""
+    [ -n "${COVERAGE_DIR:-}" ] && cov_arg="+verilator+coverage+file+${COVERAGE_DIR}/${name}.dat"
     (cd "$build/$bench" && timeout "${TEST_TIMEOUT:-1200}" "./$(basename "$exe")" \
-      +verilator+rand+reset+2 +verilator+seed+"${SEED:-1}" +test="$case_name") > "$log" 2>&1
+      +verilator+rand+reset+2 +verilator+seed+"${SEED:-1}" +test="$case_name" $cov_arg) > "$log" 2>&1
     rc=$?
     if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
       rc=0
