@@ -35,6 +35,9 @@ module mdt_reg (
     sch_busy,
     sch_buf_state,
     sch_no_template,
+    reg_tpl_scan,
+    reg_tpl_tmax,
+    reg_tpl_tsum,
     hst_sweep_busy,
     hst_sat_inc,
     tdc_drop,
@@ -85,7 +88,8 @@ module mdt_reg (
   localparam SEL_RING_TAIL = 22;
   localparam SEL_TPL_DATA = 23;
   localparam SEL_TPL_INDEX = 24;
-  localparam SEL_W = 25;
+  localparam SEL_PKMIN = 25;
+  localparam SEL_W = 26;
 
   localparam STAT_NUM = 7;
   localparam STAT_W = 32;
@@ -93,8 +97,16 @@ module mdt_reg (
   localparam [MDT_COEF_W-1:0] RST_COEF = {MDT_COEF_W{1'b0}};
   localparam [31:0] BINS_MIN = 32'd256;
   localparam [31:0] RING_SIZE_MIN = 32'd2;
+  localparam [31:0] PKSEP_MAX = {{(32 - MDT_PKSEP_W) {1'b0}}, MDT_PKSEP_MAX};
+
+  // Largest CFG_TDC_LAT whose gate end, at most CFG_TDC_LAT + 840 cycles
+  // after the fire, stays inside the 1,024-cycle shot timeout
+  localparam [31:0] LAT_MAX = 32'd184;
+
   localparam RATE_CNT_W = 16;
   localparam [4:0] NC_WORDS = NC;
+  localparam SCAN_CNT_W = MDT_TPL_AW + 1;
+  localparam [SCAN_CNT_W-1:0] SCAN_END = MDT_TPL_LEN;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -136,6 +148,9 @@ module mdt_reg (
   input wire sch_busy;
   input wire [2*MDT_BUF_STATE_W-1:0] sch_buf_state;
   input wire sch_no_template;
+  output wire reg_tpl_scan;
+  output reg [MDT_TMAX_W-1:0] reg_tpl_tmax;
+  output reg [MDT_TSUM_W-1:0] reg_tpl_tsum;
   input wire hst_sweep_busy;
   input wire [NL-1:0] hst_sat_inc;
   input wire [NC-1:0] tdc_drop;
@@ -162,11 +177,13 @@ module mdt_reg (
   reg [NC-1:0] reg_cfg_chen;
   reg [MDT_SEED_W-1:0] reg_cfg_seed;
   reg [MDT_SCALE_W-1:0] reg_cfg_sfwd;
+  reg reg_cfg_auto;
   reg [MDT_SCALE_W-1:0] reg_cfg_sinv;
   reg [MDT_XSHIFT_W-1:0] reg_cfg_xshift;
   reg [MDT_FSHIFT_W-1:0] reg_cfg_fshift;
   reg [MDT_PKK_W-1:0] reg_cfg_pkk;
   reg [MDT_PKSEP_W-1:0] reg_cfg_pksep;
+  reg [MDT_PKMIN_W-1:0] reg_cfg_pkmin;
   reg [MDT_TAPS*MDT_COEF_W-1:0] reg_cfg_coef;
   reg reg_lock;
   reg [MDT_IRQ_W-1:0] reg_irq_enable;
@@ -177,7 +194,7 @@ module mdt_reg (
   reg [MDT_TPL_AW-1:0] reg_tpl_index;
   reg reg_tpl_commit_sel;
   reg reg_tpl_valid_bit;
-  reg reg_tpl_rd_sel_s1;
+  reg reg_scan_busy;
 
   wire [STAT_NUM*STAT_W-1:0] reg_stat_value;
 
@@ -200,7 +217,9 @@ module mdt_reg (
   wire reg_access = psel && penable && reg_ready;
 
   wire reg_busy_ring = sch_running || sch_busy || wr_busy;
-  wire reg_err_live = (reg_sel_s1[SEL_CMD] && reg_wval_s1[MDT_CMD_LOAD_TPL] && sch_tpl_job)
+  wire reg_load_access = reg_access && reg_sel_s1[SEL_CMD] && reg_wval_s1[MDT_CMD_LOAD_TPL];
+  wire reg_tpl_busy = sch_tpl_job || reg_scan_busy;
+  wire reg_err_live = (reg_sel_s1[SEL_CMD] && reg_wval_s1[MDT_CMD_LOAD_TPL] && reg_tpl_busy)
       || ((reg_sel_s1[SEL_RING_BASE] || reg_sel_s1[SEL_RING_SIZE]) && reg_busy_ring);
   wire reg_err = reg_err_s1 || (reg_write_s1 && reg_err_live);
   wire reg_commit = reg_access && reg_write_s1 && !reg_err;
@@ -233,7 +252,7 @@ module mdt_reg (
     sch_buf_state[0+:MDT_BUF_STATE_W],
     3'd0,
     sch_busy || wr_busy,
-    sch_tpl_job,
+    reg_tpl_busy,
     reg_tpl_valid_bit,
     hst_sweep_busy,
     sch_running
@@ -339,7 +358,7 @@ module mdt_reg (
         end
         MDT_ADDR_CFG_SFWD: begin
           dec_sel[SEL_SFWD] = 1'b1;
-          dec_rdata = {{(32 - MDT_SCALE_W) {1'b0}}, reg_cfg_sfwd};
+          dec_rdata = {{(31 - MDT_SCALE_W) {1'b0}}, reg_cfg_auto, reg_cfg_sfwd};
         end
         MDT_ADDR_CFG_SINV: begin
           dec_sel[SEL_SINV] = 1'b1;
@@ -360,6 +379,10 @@ module mdt_reg (
         MDT_ADDR_CFG_PK_SEP: begin
           dec_sel[SEL_PKSEP] = 1'b1;
           dec_rdata = {{(32 - MDT_PKSEP_W) {1'b0}}, reg_cfg_pksep};
+        end
+        MDT_ADDR_CFG_PK_MIN: begin
+          dec_sel[SEL_PKMIN] = 1'b1;
+          dec_rdata = {{(32 - MDT_PKMIN_W) {1'b0}}, reg_cfg_pkmin};
         end
         MDT_ADDR_RING_BASE: begin
           dec_sel[SEL_RING_BASE] = 1'b1;
@@ -430,7 +453,7 @@ module mdt_reg (
       dec_legal = (dec_merged[31:MDT_PERIOD_W] == {(32 - MDT_PERIOD_W) {1'b0}})
           && (dec_merged[MDT_PERIOD_W-1:0] >= MDT_PERIOD_MIN);
     end
-    if (dec_sel[SEL_LAT]) dec_legal = (dec_merged[31:MDT_LAT_W] == {(32 - MDT_LAT_W) {1'b0}});
+    if (dec_sel[SEL_LAT]) dec_legal = (dec_merged <= LAT_MAX);
     if (dec_sel[SEL_CHEN]) begin
       dec_legal = (dec_merged[31:NC] == {(32 - NC) {1'b0}}) && (dec_merged[NC-1:0] != {NC{1'b0}});
     end
@@ -438,7 +461,10 @@ module mdt_reg (
       dec_legal = (dec_merged[31:MDT_SEED_W] == {(32 - MDT_SEED_W) {1'b0}})
           && (dec_merged[MDT_SEED_W-1:0] != {MDT_SEED_W{1'b0}});
     end
-    if (dec_sel[SEL_SFWD] || dec_sel[SEL_SINV]) begin
+    if (dec_sel[SEL_SFWD]) begin
+      dec_legal = (dec_merged[31:MDT_SFWD_AUTO_BIT+1] == {(31 - MDT_SFWD_AUTO_BIT) {1'b0}});
+    end
+    if (dec_sel[SEL_SINV]) begin
       dec_legal = (dec_merged[31:MDT_SCALE_W] == {(32 - MDT_SCALE_W) {1'b0}});
     end
     if (dec_sel[SEL_XSHIFT]) begin
@@ -448,9 +474,9 @@ module mdt_reg (
       dec_legal = (dec_merged[31:MDT_FSHIFT_W] == {(32 - MDT_FSHIFT_W) {1'b0}});
     end
     if (dec_sel[SEL_PKK]) dec_legal = (dec_merged[31:MDT_PKK_W] == {(32 - MDT_PKK_W) {1'b0}});
-    if (dec_sel[SEL_PKSEP]) begin
-      dec_legal = (dec_merged[31:MDT_PKSEP_W] == {(32 - MDT_PKSEP_W) {1'b0}})
-          && (dec_merged[MDT_PKSEP_W-1:0] != {MDT_PKSEP_W{1'b0}});
+    if (dec_sel[SEL_PKSEP]) dec_legal = (dec_merged != 32'd0) && (dec_merged <= PKSEP_MAX);
+    if (dec_sel[SEL_PKMIN]) begin
+      dec_legal = (dec_merged[31:MDT_PKMIN_W] == {(32 - MDT_PKMIN_W) {1'b0}});
     end
 
     // A coefficient is legal when bits 31:11 are all copies of its sign
@@ -511,11 +537,13 @@ module mdt_reg (
       reg_cfg_chen <= MDT_RST_CHEN[NC-1:0];
       reg_cfg_seed <= MDT_RST_SEED;
       reg_cfg_sfwd <= MDT_RST_SFWD;
+      reg_cfg_auto <= MDT_RST_AUTO;
       reg_cfg_sinv <= MDT_RST_SINV;
       reg_cfg_xshift <= MDT_RST_XSHIFT;
       reg_cfg_fshift <= MDT_RST_FSHIFT;
       reg_cfg_pkk <= MDT_RST_PKK;
       reg_cfg_pksep <= MDT_RST_PKSEP;
+      reg_cfg_pkmin <= MDT_RST_PKMIN;
       reg_cfg_coef <= {MDT_TAPS{RST_COEF}};
       reg_lock <= 1'b0;
       reg_irq_enable <= {MDT_IRQ_W{1'b0}};
@@ -529,12 +557,16 @@ module mdt_reg (
       if (reg_wr[SEL_LAT]) reg_cfg_lat <= reg_wv[MDT_LAT_W-1:0];
       if (reg_wr[SEL_CHEN]) reg_cfg_chen <= reg_wv[NC-1:0];
       if (reg_wr[SEL_SEED]) reg_cfg_seed <= reg_wv[MDT_SEED_W-1:0];
-      if (reg_wr[SEL_SFWD]) reg_cfg_sfwd <= reg_wv[MDT_SCALE_W-1:0];
+      if (reg_wr[SEL_SFWD]) begin
+        reg_cfg_sfwd <= reg_wv[MDT_SCALE_W-1:0];
+        reg_cfg_auto <= reg_wv[MDT_SFWD_AUTO_BIT];
+      end
       if (reg_wr[SEL_SINV]) reg_cfg_sinv <= reg_wv[MDT_SCALE_W-1:0];
       if (reg_wr[SEL_XSHIFT]) reg_cfg_xshift <= reg_wv[MDT_XSHIFT_W-1:0];
       if (reg_wr[SEL_FSHIFT]) reg_cfg_fshift <= reg_wv[MDT_FSHIFT_W-1:0];
       if (reg_wr[SEL_PKK]) reg_cfg_pkk <= reg_wv[MDT_PKK_W-1:0];
       if (reg_wr[SEL_PKSEP]) reg_cfg_pksep <= reg_wv[MDT_PKSEP_W-1:0];
+      if (reg_wr[SEL_PKMIN]) reg_cfg_pkmin <= reg_wv[MDT_PKMIN_W-1:0];
       if (reg_wr[SEL_COEF]) begin
         reg_cfg_coef[reg_coef_idx_s1*MDT_COEF_W+:MDT_COEF_W] <= reg_wv[MDT_COEF_W-1:0];
       end
@@ -558,6 +590,8 @@ module mdt_reg (
   assign reg_cfg[MDT_CFG_PKK_LSB+:MDT_PKK_W]            = reg_cfg_pkk;
   assign reg_cfg[MDT_CFG_PKSEP_LSB+:MDT_PKSEP_W]        = reg_cfg_pksep;
   assign reg_cfg[MDT_CFG_COEF_LSB+:MDT_TAPS*MDT_COEF_W] = reg_cfg_coef;
+  assign reg_cfg[MDT_CFG_AUTO]                          = reg_cfg_auto;
+  assign reg_cfg[MDT_CFG_PKMIN_LSB+:MDT_PKMIN_W]        = reg_cfg_pkmin;
 
   assign reg_cfg_lock                                   = reg_lock;
   assign reg_seed                                       = reg_cfg_seed;
@@ -613,16 +647,22 @@ module mdt_reg (
   // --------------------------------------------------------------------------
   // Template buffers
   // --------------------------------------------------------------------------
-  // A TPL_DATA write with PSTRB = 0 is legal and stores nothing
+  // Both buffers share one two-port RAM and the pointer bit picks the
+  // committed half. TPL_DATA writes only the staging half and every read
+  // goes to the committed half, so the two ports never meet on one word.
+  // A TPL_DATA write with PSTRB = 0 is legal and stores nothing.
   wire reg_tpl_wr = reg_wr[SEL_TPL_DATA] && reg_tpl_data_en_s1;
-  wire [MDT_TPL_W-1:0] reg_tpl_rdata[0:1];
+
+  reg [SCAN_CNT_W-1:0] reg_scan_count;
+  wire reg_scan_rd = reg_scan_busy && (reg_scan_count != SCAN_END);
+  wire [MDT_TPL_AW-1:0] reg_tpl_rd_index = reg_scan_rd ? reg_scan_count[MDT_TPL_AW-1:0] : sch_tpl_rd_addr;
+  wire [MDT_TPL_W-1:0] reg_tpl_word;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_tpl_index <= {MDT_TPL_AW{1'b0}};
       reg_tpl_commit_sel <= 1'b0;
       reg_tpl_valid_bit <= 1'b0;
-      reg_tpl_rd_sel_s1 <= 1'b0;
     end else begin
       if (reg_cmd_load) begin
         reg_tpl_index <= {MDT_TPL_AW{1'b0}};
@@ -633,31 +673,75 @@ module mdt_reg (
       end else if (reg_tpl_wr) begin
         reg_tpl_index <= reg_tpl_index + 1'b1;
       end
-      if (sch_tpl_rd_en) reg_tpl_rd_sel_s1 <= reg_tpl_commit_sel;
     end
   end
 
-  genvar buf_idx;
-  generate
-    for (buf_idx = 0; buf_idx < 2; buf_idx = buf_idx + 1) begin : g_tpl
-      wire tpl_committed = (reg_tpl_commit_sel == buf_idx);
+  mdt_ram_2p #(
+      .DEPTH(2 * MDT_TPL_LEN),
+      .WIDTH(MDT_TPL_W)
+  ) u_tpl_ram (
+      .clk        (clk),
+      .ram_wr_en  (reg_tpl_wr),
+      .ram_wr_addr({!reg_tpl_commit_sel, reg_tpl_index}),
+      .ram_wr_data(reg_wv[MDT_TPL_W-1:0]),
+      .ram_rd_en  (reg_scan_rd || sch_tpl_rd_en),
+      .ram_rd_addr({reg_tpl_commit_sel, reg_tpl_rd_index}),
+      .ram_rd_data(reg_tpl_word)
+  );
 
-      mdt_ram_sp #(
-          .DEPTH(MDT_TPL_LEN),
-          .WIDTH(MDT_TPL_W)
-      ) u_tpl_ram (
-          .clk      (clk),
-          .ram_en   (tpl_committed ? sch_tpl_rd_en : reg_tpl_wr),
-          .ram_we   (!tpl_committed),
-          .ram_addr (tpl_committed ? sch_tpl_rd_addr : reg_tpl_index),
-          .ram_wdata(reg_wv[MDT_TPL_W-1:0]),
-          .ram_rdata(reg_tpl_rdata[buf_idx])
-      );
+  assign reg_tpl_rd_data = reg_tpl_word;
+  assign reg_tpl_valid = reg_tpl_valid_bit;
+
+  // --------------------------------------------------------------------------
+  // Template statistics
+  // --------------------------------------------------------------------------
+  // A LOAD_TPL in its access phase already holds off the start of a template
+  // job, whether or not it is refused, so a job deciding to start in that
+  // cycle never shares the read port with the scan.
+  assign reg_tpl_scan = reg_scan_busy || reg_load_access;
+
+  reg reg_scan_rd_s1;
+  reg reg_scan_last_s1;
+  reg reg_scan_valid_s2;
+  reg reg_scan_last_s2;
+  reg [MDT_TMAX_W-1:0] reg_scan_abs_s2;
+
+  wire [MDT_TPL_W-1:0] reg_scan_neg = ~reg_tpl_word + 1'b1;
+  wire [MDT_TMAX_W-1:0] reg_scan_abs = reg_tpl_word[MDT_TPL_W-1] ? reg_scan_neg : reg_tpl_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_scan_busy <= 1'b0;
+      reg_scan_count <= {SCAN_CNT_W{1'b0}};
+      reg_scan_rd_s1 <= 1'b0;
+      reg_scan_last_s1 <= 1'b0;
+      reg_scan_valid_s2 <= 1'b0;
+      reg_scan_last_s2 <= 1'b0;
+      reg_scan_abs_s2 <= {MDT_TMAX_W{1'b0}};
+      reg_tpl_tmax <= {MDT_TMAX_W{1'b0}};
+      reg_tpl_tsum <= {MDT_TSUM_W{1'b0}};
+    end else begin
+      reg_scan_rd_s1 <= reg_scan_rd;
+      reg_scan_last_s1 <= reg_scan_rd && (reg_scan_count == SCAN_END - 1'b1);
+      reg_scan_valid_s2 <= reg_scan_rd_s1;
+      reg_scan_last_s2 <= reg_scan_last_s1;
+      reg_scan_abs_s2 <= reg_scan_abs;
+
+      if (reg_cmd_load) begin
+        reg_scan_busy  <= 1'b1;
+        reg_scan_count <= {SCAN_CNT_W{1'b0}};
+        reg_tpl_tmax   <= {MDT_TMAX_W{1'b0}};
+        reg_tpl_tsum   <= {MDT_TSUM_W{1'b0}};
+      end else begin
+        if (reg_scan_rd) reg_scan_count <= reg_scan_count + 1'b1;
+        if (reg_scan_valid_s2) begin
+          if (reg_scan_abs_s2 > reg_tpl_tmax) reg_tpl_tmax <= reg_scan_abs_s2;
+          reg_tpl_tsum <= reg_tpl_tsum + {{(MDT_TSUM_W - MDT_TMAX_W) {1'b0}}, reg_scan_abs_s2};
+        end
+        if (reg_scan_last_s2) reg_scan_busy <= 1'b0;
+      end
     end
-  endgenerate
-
-  assign reg_tpl_rd_data = reg_tpl_rd_sel_s1 ? reg_tpl_rdata[1] : reg_tpl_rdata[0];
-  assign reg_tpl_valid   = reg_tpl_valid_bit;
+  end
 
   // --------------------------------------------------------------------------
   // Interrupt

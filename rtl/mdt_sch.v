@@ -26,6 +26,10 @@ module mdt_sch (
     tdc_frame_closed,
     tdc_frame_drops,
     tdc_early,
+    tdc_accepted,
+    reg_tpl_scan,
+    reg_tpl_tmax,
+    reg_tpl_tsum,
     pk_rec_valid,
     pk_rec_last,
     sch_acq_snap,
@@ -44,6 +48,7 @@ module mdt_sch (
     sch_lane_data,
     sch_lane_sb,
     sch_lane_early,
+    sch_lane_info,
     sch_wr_frame_valid,
     sch_wr_frame,
     sch_running,
@@ -99,6 +104,11 @@ module mdt_sch (
   input wire tdc_frame_closed;
   input wire [15:0] tdc_frame_drops;
   input wire [2*NC*MDT_CNT_W-1:0] tdc_early;
+  input wire [2*NC*MDT_ACC_W-1:0] tdc_accepted;
+
+  input wire reg_tpl_scan;
+  input wire [MDT_TMAX_W-1:0] reg_tpl_tmax;
+  input wire [MDT_TSUM_W-1:0] reg_tpl_tsum;
 
   input wire [NL-1:0] pk_rec_valid;
   input wire [NL-1:0] pk_rec_last;
@@ -119,6 +129,7 @@ module mdt_sch (
   output wire [NL*MDT_PIL_W-1:0] sch_lane_data;
   output wire [NL*MDT_SB_W-1:0] sch_lane_sb;
   output wire [NL*MDT_CNT_W-1:0] sch_lane_early;
+  output wire [NL*MDT_JINFO_W-1:0] sch_lane_info;
   output wire sch_wr_frame_valid;
   output wire [MDT_REC_W-1:0] sch_wr_frame;
   output wire sch_running;
@@ -179,6 +190,7 @@ module mdt_sch (
 
   reg sch_tpl_stale_r;
   reg [MDT_SIZE_W-1:0] sch_tpl_size_r;
+  reg sch_tpl_auto_r;
   reg [MDT_SCALE_W-1:0] sch_tpl_sfwd_r;
 
   wire [MDT_BUF_STATE_W-1:0] sch_next_state = sch_next_buf_r ? sch_state_r[1] : sch_state_r[0];
@@ -196,9 +208,13 @@ module mdt_sch (
   wire sch_sel_coded = sch_cfg_sel[MDT_CFG_MODE_LSB+MDT_MODE_CODED];
   wire [MDT_SIZE_W-1:0] sch_sel_size = sch_cfg_sel[MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
   wire [MDT_SCALE_W-1:0] sch_sel_sfwd = sch_cfg_sel[MDT_CFG_SFWD_LSB+:MDT_SCALE_W];
+  wire sch_sel_auto = sch_cfg_sel[MDT_CFG_AUTO];
   wire sch_sel_notpl = sch_sel_coded && !reg_tpl_valid;
-  wire sch_sel_need_tpl = sch_sel_coded && reg_tpl_valid &&
-      (sch_tpl_stale_r || (sch_sel_size != sch_tpl_size_r) || (sch_sel_sfwd != sch_tpl_sfwd_r));
+
+  // With AUTO set the stored spectrum does not depend on the mask
+  wire sch_spectrum_differs = (sch_sel_size != sch_tpl_size_r) || (sch_sel_auto != sch_tpl_auto_r) ||
+      (!sch_sel_auto && (sch_sel_sfwd != sch_tpl_sfwd_r));
+  wire sch_sel_need_tpl = sch_sel_coded && reg_tpl_valid && (sch_tpl_stale_r || sch_spectrum_differs);
 
   always @(posedge clk or negedge rst_n) begin : p_prep
     integer b;
@@ -216,6 +232,7 @@ module mdt_sch (
       sch_no_template_r <= 1'b0;
       sch_tpl_stale_r   <= 1'b1;
       sch_tpl_size_r    <= {MDT_SIZE_W{1'b0}};
+      sch_tpl_auto_r    <= 1'b0;
       sch_tpl_sfwd_r    <= {MDT_SCALE_W{1'b0}};
       for (b = 0; b < 2; b = b + 1) sch_slot_r[b] <= {MDT_SNAP_W{1'b0}};
     end else begin
@@ -242,6 +259,7 @@ module mdt_sch (
 
       if (sch_prep_go && sch_sel_need_tpl) begin
         sch_tpl_size_r <= sch_sel_size;
+        sch_tpl_auto_r <= sch_sel_auto;
         sch_tpl_sfwd_r <= sch_sel_sfwd;
       end
     end
@@ -549,7 +567,7 @@ module mdt_sch (
   reg sch_tpl_last_s1;
   reg sch_tpl_final_read_s1;
 
-  wire sch_tpl_go = (&sch_tpl_wait) && !sch_tpl_active_r && !sch_tpl_valid_s1;
+  wire sch_tpl_go = (&sch_tpl_wait) && !sch_tpl_active_r && !sch_tpl_valid_s1 && !reg_tpl_scan;
   wire sch_tpl_read = sch_tpl_active_r && (sch_tpl_count_r < MDT_TPL_LEN);
   wire [MDT_SIZE_W-1:0] sch_tpl_size = sch_slot_r[sch_item_buf[0]][MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
 
@@ -592,6 +610,11 @@ module mdt_sch (
   assign sch_tpl_rd_addr = sch_tpl_count_r[MDT_TPL_AW-1:0];
   assign sch_tpl_job     = sch_tpl_job_r;
 
+  // The statistics cannot change during a job, because LOAD_TPL is refused
+  wire [MDT_JINFO_W-1:0] sch_tpl_info;
+  assign sch_tpl_info[MDT_JINFO_TMAX_LSB+:MDT_TMAX_W] = reg_tpl_tmax;
+  assign sch_tpl_info[MDT_JINFO_TSUM_LSB+:MDT_TSUM_W] = reg_tpl_tsum;
+
   // ==========================================================================
   // Lane feeders
   // ==========================================================================
@@ -617,8 +640,10 @@ module mdt_sch (
           .feed_tpl_data  (sch_tpl_data),
           .feed_tpl_first (sch_tpl_first_s1),
           .feed_tpl_last  (sch_tpl_last_s1),
+          .feed_tpl_info  (sch_tpl_info),
           .feed_busy      (sch_feed_busy[lane]),
           .tdc_early      (tdc_early),
+          .tdc_accepted   (tdc_accepted),
           .hst_rd_valid   (hst_rd_valid[lane]),
           .hst_rd_count   (hst_rd_count[lane*MDT_CNT_W+:MDT_CNT_W]),
           .hst_rd_last    (hst_rd_last[lane]),
@@ -629,7 +654,8 @@ module mdt_sch (
           .sch_lane_valid (sch_lane_valid[lane]),
           .sch_lane_data  (sch_lane_data[lane*MDT_PIL_W+:MDT_PIL_W]),
           .sch_lane_sb    (sch_lane_sb[lane*MDT_SB_W+:MDT_SB_W]),
-          .sch_lane_early (sch_lane_early[lane*MDT_CNT_W+:MDT_CNT_W])
+          .sch_lane_early (sch_lane_early[lane*MDT_CNT_W+:MDT_CNT_W]),
+          .sch_lane_info  (sch_lane_info[lane*MDT_JINFO_W+:MDT_JINFO_W])
       );
     end
   endgenerate

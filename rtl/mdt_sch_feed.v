@@ -17,8 +17,10 @@ module mdt_sch_feed (
     feed_tpl_data,
     feed_tpl_first,
     feed_tpl_last,
+    feed_tpl_info,
     feed_busy,
     tdc_early,
+    tdc_accepted,
     hst_rd_valid,
     hst_rd_count,
     hst_rd_last,
@@ -29,7 +31,8 @@ module mdt_sch_feed (
     sch_lane_valid,
     sch_lane_data,
     sch_lane_sb,
-    sch_lane_early
+    sch_lane_early,
+    sch_lane_info
 );
 
   `include "mdt_defs.vh"
@@ -64,9 +67,11 @@ module mdt_sch_feed (
   input wire [MDT_PIL_W-1:0] feed_tpl_data;
   input wire feed_tpl_first;
   input wire feed_tpl_last;
+  input wire [MDT_JINFO_W-1:0] feed_tpl_info;
   output wire feed_busy;
 
   input wire [2*NC*MDT_CNT_W-1:0] tdc_early;
+  input wire [2*NC*MDT_ACC_W-1:0] tdc_accepted;
 
   input wire hst_rd_valid;
   input wire [MDT_CNT_W-1:0] hst_rd_count;
@@ -80,6 +85,7 @@ module mdt_sch_feed (
   output reg [MDT_PIL_W-1:0] sch_lane_data;
   output reg [MDT_SB_W-1:0] sch_lane_sb;
   output reg [MDT_CNT_W-1:0] sch_lane_early;
+  output reg [MDT_JINFO_W-1:0] sch_lane_info;
 
   reg [2:0] feed_state;
   reg [NC-1:0] feed_remaining;
@@ -88,6 +94,7 @@ module mdt_sch_feed (
   reg [MDT_CHAN_W-1:0] feed_chan;
   reg feed_first_pending;
   reg [MDT_CNT_W-1:0] feed_early_job;
+  reg [MDT_ACC_W-1:0] feed_accepted_job;
   reg [FLUSH_W-1:0] feed_flush_count;
   reg feed_flush_first;
 
@@ -111,8 +118,9 @@ module mdt_sch_feed (
   wire feed_data_end = (feed_state == ST_DATA) && hst_rd_valid && hst_rd_last;
   wire feed_start = (feed_state == ST_START) || (feed_data_end && feed_more);
 
-  wire [MDT_CHAN_W:0] feed_early_index = {feed_buf, feed_lowest};
-  wire [MDT_CNT_W-1:0] feed_early_sel = tdc_early[feed_early_index*MDT_CNT_W+:MDT_CNT_W];
+  wire [MDT_CHAN_W:0] feed_count_index = {feed_buf, feed_lowest};
+  wire [MDT_CNT_W-1:0] feed_early_sel = tdc_early[feed_count_index*MDT_CNT_W+:MDT_CNT_W];
+  wire [MDT_ACC_W-1:0] feed_accepted_sel = tdc_accepted[feed_count_index*MDT_ACC_W+:MDT_ACC_W];
 
   // Flush of 2(N-1) + 16 samples, counted down to zero
   wire [FLUSH_W-1:0] feed_two_n = {{(FLUSH_W - 2) {1'b0}}, 2'b10} << {2'b10, feed_size};
@@ -148,6 +156,7 @@ module mdt_sch_feed (
       feed_chan          <= {MDT_CHAN_W{1'b0}};
       feed_first_pending <= 1'b0;
       feed_early_job     <= {MDT_CNT_W{1'b0}};
+      feed_accepted_job  <= {MDT_ACC_W{1'b0}};
       feed_flush_count   <= {FLUSH_W{1'b0}};
       feed_flush_first   <= 1'b0;
     end else begin
@@ -156,6 +165,7 @@ module mdt_sch_feed (
         feed_chan          <= feed_lowest;
         feed_first_pending <= 1'b1;
         feed_early_job     <= feed_early_sel;
+        feed_accepted_job  <= feed_accepted_sel;
       end else if ((feed_state == ST_DATA) && hst_rd_valid) begin
         feed_first_pending <= 1'b0;
       end
@@ -202,6 +212,7 @@ module mdt_sch_feed (
       sch_lane_data  <= {MDT_PIL_W{1'b0}};
       sch_lane_sb    <= {MDT_SB_W{1'b0}};
       sch_lane_early <= {MDT_CNT_W{1'b0}};
+      sch_lane_info  <= {MDT_JINFO_W{1'b0}};
     end else begin
       sch_lane_valid <= 1'b0;
       case (feed_state)
@@ -212,7 +223,10 @@ module mdt_sch_feed (
             sch_lane_sb <= {
               1'b0, feed_buf, MDT_JOB_DATA, feed_chan, hst_rd_last, feed_first_pending
             };
-            if (feed_first_pending) sch_lane_early <= feed_early_job;
+            if (feed_first_pending) begin
+              sch_lane_early <= feed_early_job;
+              sch_lane_info  <= {{(MDT_JINFO_W - MDT_ACC_W) {1'b0}}, feed_accepted_job};
+            end
           end
         end
         ST_FLUSH: begin
@@ -226,6 +240,7 @@ module mdt_sch_feed (
             feed_flush_count == {FLUSH_W{1'b0}},
             feed_flush_first
           };
+          if (feed_flush_first) sch_lane_info <= {MDT_JINFO_W{1'b0}};
         end
         ST_TPL: begin
           if (feed_tpl_valid) begin
@@ -234,6 +249,7 @@ module mdt_sch_feed (
             sch_lane_sb <= {
               1'b0, feed_buf, MDT_JOB_TPL, {MDT_CHAN_W{1'b0}}, feed_tpl_last, feed_tpl_first
             };
+            if (feed_tpl_first) sch_lane_info <= feed_tpl_info;
           end
         end
         default: sch_lane_valid <= 1'b0;

@@ -23,7 +23,8 @@ module mdt_tdc (
     tdc_frame_drops,
     tdc_drop,
     tdc_rate,
-    tdc_early
+    tdc_early,
+    tdc_accepted
 );
 
   parameter NUM_CHANNELS = 16;
@@ -59,6 +60,7 @@ module mdt_tdc (
   output wire [NC-1:0] tdc_drop;
   output wire [NC*MDT_RATE_W-1:0] tdc_rate;
   output wire [2*NC*MDT_CNT_W-1:0] tdc_early;
+  output wire [2*NC*MDT_ACC_W-1:0] tdc_accepted;
 
   // --------------------------------------------------------------------------
   // Snapshot fields
@@ -201,6 +203,9 @@ module mdt_tdc (
           .tdc_ch_rate(tdc_rate[chan*MDT_RATE_W+:MDT_RATE_W]),
           .tdc_ch_early({
             tdc_early[(NC+chan)*MDT_CNT_W+:MDT_CNT_W], tdc_early[chan*MDT_CNT_W+:MDT_CNT_W]
+          }),
+          .tdc_ch_accepted({
+            tdc_accepted[(NC+chan)*MDT_ACC_W+:MDT_ACC_W], tdc_accepted[chan*MDT_ACC_W+:MDT_ACC_W]
           })
       );
 

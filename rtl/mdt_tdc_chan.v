@@ -26,12 +26,14 @@ module mdt_tdc_chan (
     tdc_ch_evt_s3,
     tdc_ch_drop,
     tdc_ch_rate,
-    tdc_ch_early
+    tdc_ch_early,
+    tdc_ch_accepted
 );
 
   `include "mdt_defs.vh"
 
   localparam CNT16_MAX = 16'hFFFF;
+  localparam [MDT_ACC_W-1:0] ACC_MAX = {MDT_ACC_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -60,6 +62,7 @@ module mdt_tdc_chan (
   output reg tdc_ch_drop;
   output reg [MDT_RATE_W-1:0] tdc_ch_rate;
   output wire [2*MDT_CNT_W-1:0] tdc_ch_early;
+  output wire [2*MDT_ACC_W-1:0] tdc_ch_accepted;
 
   // --------------------------------------------------------------------------
   // Shot state
@@ -225,8 +228,10 @@ module mdt_tdc_chan (
   end
 
   // --------------------------------------------------------------------------
-  // Early-shot counts per buffer
+  // Early-shot and accepted counts per buffer
   // --------------------------------------------------------------------------
+  // Both are cleared at the first fire of a frame on the buffer and hold
+  // from the frame's close until then, for the jobs of the frame.
   reg [MDT_CNT_W-1:0] tdc_early_count[0:1];
 
   genvar buffer;
@@ -243,6 +248,21 @@ module mdt_tdc_chan (
         end
       end
       assign tdc_ch_early[buffer*MDT_CNT_W+:MDT_CNT_W] = tdc_early_count[buffer];
+    end
+
+    for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_acc
+      reg [MDT_ACC_W-1:0] tdc_acc_count;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tdc_acc_count <= {MDT_ACC_W{1'b0}};
+        end else if (tdc_early_clear[buffer]) begin
+          tdc_acc_count <= {MDT_ACC_W{1'b0}};
+        end else if (tdc_push_s3 && (tdc_tag_s3 == buffer) && (tdc_acc_count != ACC_MAX)) begin
+          tdc_acc_count <= tdc_acc_count + 1'b1;
+        end
+      end
+      assign tdc_ch_accepted[buffer*MDT_ACC_W+:MDT_ACC_W] = tdc_acc_count;
     end
   endgenerate
 

@@ -32,6 +32,7 @@
 #define MDT_CFG_FIR_SHIFT     0x050u
 #define MDT_CFG_PK_K          0x054u
 #define MDT_CFG_PK_SEP        0x058u
+#define MDT_CFG_PK_MIN        0x05Cu
 #define MDT_FIR_COEF(j)       (0x080u + 4u * (uint32_t)(j))
 #define MDT_RING_BASE         0x100u
 #define MDT_RING_SIZE         0x104u
@@ -101,6 +102,12 @@
 #define MDT_MODE_DITHER       (1u << 2)
 
 /* ----------------------------------------------------------------------------
+ * CFG_SCALE_FWD fields
+ * ------------------------------------------------------------------------- */
+#define MDT_SCALE_FWD_MASK    0x7FFu
+#define MDT_SCALE_FWD_AUTO    (1u << 11)
+
+/* ----------------------------------------------------------------------------
  * Reset values and limits
  * ------------------------------------------------------------------------- */
 #define MDT_RST_CFG_MODE      0u
@@ -112,16 +119,21 @@
 #define MDT_RST_CFG_TDC_LAT   16u
 #define MDT_RST_CFG_CH_EN     0xFFFFu
 #define MDT_RST_CFG_SEED      0xACE1u
-#define MDT_RST_CFG_SCALE_FWD 0x5FFu
+#define MDT_RST_CFG_SCALE_FWD 0xDFFu
 #define MDT_RST_CFG_SCALE_INV 0x180u
 #define MDT_RST_CFG_SCALE_XSP 11u
 #define MDT_RST_CFG_FIR_SHIFT 8u
 #define MDT_RST_CFG_PK_K      0x50u
 #define MDT_RST_CFG_PK_SEP    4u
+#define MDT_RST_CFG_PK_MIN    3u
 #define MDT_RST_FIR_COEF      0u
 #define MDT_RST_RING_SIZE     4096u
 
 #define MDT_SHOTS_MAX         4095u
+#define MDT_TDC_LAT_MAX       184u
+#define MDT_PK_SEP_MIN        1u
+#define MDT_PK_SEP_MAX        63u
+#define MDT_PK_MIN_MAX        255u
 #define MDT_PERIOD_MIN        32u
 #define MDT_RING_SIZE_MIN     2u
 #define MDT_RING_SIZE_MAX     65535u
@@ -142,6 +154,7 @@
 #define MDT_REC_CHAN(w0)      MDT_FIELD(w0, 4, 4)
 #define MDT_REC_INDEX(w0)     MDT_FIELD(w0, 8, 2)
 #define MDT_REC_FLAGS(w0)     MDT_FIELD(w0, 12, 8)
+#define MDT_REC_GAIN(w0)      ((int32_t)(MDT_FIELD(w0, 20, 8) << 24) >> 24)
 #define MDT_REC_FRAME(w0)     MDT_FIELD(w0, 32, 16)
 #define MDT_REC_SNR(w0)       MDT_FIELD(w0, 48, 16)
 #define MDT_REC_RANGE(w1)     MDT_FIELD(w1, 0, 19)

@@ -15,8 +15,8 @@ the Microarchitecture document, section 4.
 ``mdt_tdc`` is one shared control block and 16 instances of
 ``mdt_tdc_chan``. The shared block holds the shot settings, the gate-end
 countdown, the frame-close logic and the frame drop total. Each channel
-holds its shot state, a three-stage bin pipeline, its frame counters and
-early-shot counts, and its ``mdt_fifo``.
+holds its shot state, a three-stage bin pipeline, its frame counters,
+early-shot and accepted counts per buffer, and its ``mdt_fifo``.
 
 2 mdt_tdc
 =========
@@ -121,9 +121,25 @@ dropped counts and is valid with ``tdc_frame_closed``. This equals the
 saturated frame total, because a single saturated channel already puts the
 sum at the limit.
 
-``tdc_early`` for buffer b is cleared in the cycle of ``seq_frame_start``
-on b, counts during that frame and is stable from C + 4 until the next frame
-on b starts.
+Each channel also keeps two counts per buffer for the lanes, both cleared
+by the fire with ``seq_frame_start`` on buffer b and counted by the tag of
+each event, so that events of the previous frame still in the pipeline go
+to their own buffer. They are stable from C + 4 until the next frame on b
+starts. The following table gives them.
+
+================= ======= ===================================================
+Output            Width   Counts, saturating
+================= ======= ===================================================
+``tdc_early``     12      early shots (FIRST_PHOTON, timestamp < CFG_GATE on
+                          the first event of a shot)
+``tdc_accepted``  23      events written to the FIFO, the accepted count A
+                          of the Interface Specification, section 5.2
+================= ======= ===================================================
+
+Buffer b, channel c is at bits ``[(b*NC + c)*W +: W]`` of either bus.
+``tdc_accepted`` counts exactly the events that enter the FIFO. Dropped,
+out-of-gate, early and FIRST_PHOTON-discarded events are not counted, and
+it saturates at 2^23 - 1, while CH_RATE keeps its own 16-bit count.
 
 3 mdt_seq
 =========
@@ -224,10 +240,11 @@ add and the per-channel 16-bit counters.
 ==============
 
 Each bench has a cycle model written from the rules above. Every cycle the
-``mdt_tdc`` model compares FIFO valid and head, drop pulses, ``tdc_rate``,
-and at each close ``tdc_frame_closed``, ``tdc_frame_drops`` and
-``tdc_early``. The ``mdt_seq`` model compares every output every cycle. The
-bound checkers ``mdt_tdc_chk`` and ``mdt_seq_chk`` run in every case.
+``mdt_tdc`` model compares FIFO valid and head, drop pulses, ``tdc_rate``
+and ``tdc_accepted`` of both buffers, and at each close
+``tdc_frame_closed``, ``tdc_frame_drops`` and ``tdc_early``. The
+``mdt_seq`` model compares every output every cycle. The bound checkers
+``mdt_tdc_chk`` and ``mdt_seq_chk`` run in every case.
 
 The following table lists the cases.
 
@@ -249,6 +266,10 @@ tdc.rate_latch       six frames with drops and out-of-gate events
 tdc.reset            reset in mid-frame, fire and events in the first cycle
                      after reset
 tdc.random           random settings, gaps, pop stalls and forced closes
+tdc.accepted         accepted counts of three channels preset to 2^23 - 31,
+                     2^23 - 1 and 2^23 - 251 through the hierarchy in a quiet
+                     part of a frame, then 40 events per shot: saturation,
+                     the other buffer untouched, clear at the next frame
 seq.period           spacing at CFG_PERIOD 37 and 1,000
 seq.shots            CFG_SHOTS 1, 2, 7 and 3 on alternating buffers
 seq.lfsr             300 dithered fires against a reference LFSR, its period
@@ -264,8 +285,16 @@ seq.reset            reset in mid-frame, RUN and fire in the first cycle after
 seq.random           random settings, admission and missing last-of-shot
 ==================== ==========================================================
 
-The checkers assert that no kept event is lost at a full FIFO without a drop
-pulse, that no write happens while full, that every written event carries
+The accepted counts are compared in every case, so drops (tdc.fifo_full,
+tdc.rate_latch), out-of-gate events (tdc.multi_event, tdc.rate_latch) and
+FIRST_PHOTON discards (tdc.first_photon) are covered. Counting to 2^23 - 1
+would take millions of cycles, so tdc.accepted presets the counters with a
+hierarchical force and turns the assertions off for the three cycles of
+the force.
+
+The checkers assert that every accepted count steps only by a FIFO write of
+its own tag or by its clear, that no kept event is lost at a full FIFO
+without a drop pulse, that no write happens while full, that every written event carries
 the tag of a frame that has started and not yet closed, that fires keep
 CFG_PERIOD and never come while a last-of-shot is outstanding, and that a
 timeout comes exactly 1,024 cycles after its fire.
@@ -276,9 +305,11 @@ timeout comes exactly 1,024 cycles after its fire.
 * A last-of-shot that arrives after its shot timed out is taken as the
   last-of-shot of the following shot, because the TDC port carries no shot
   ID. The following shot then closes early in ``mdt_tdc``.
-* With CFG_TDC_LAT above 184 the gate end can lie past the shot
-  timeout. Events after ``seq_acq`` falls are then discarded, and a new fire
-  closes any shot still open.
+* CFG_TDC_LAT is limited to 184 by the register file, which keeps the gate
+  end inside the shot timeout. ``mdt_tdc`` itself takes any 8-bit value
+  (the bench uses 255). Above 184 the gate end could lie past the timeout,
+  events after ``seq_acq`` falls would be discarded and a new fire would
+  close any shot still open.
 * ``reg_run`` reseeds the LFSR whenever no frame is acquiring, also between
   frames of a running acquisition. ``mdt_seq`` cannot tell a RUN that takes
   effect from one that is ignored.

@@ -6,8 +6,8 @@ Control Units: mdt_reg and mdt_wr
 ========
 
 ``mdt_reg`` is the APB4 slave of the block. It holds the settings, the two
-template buffers, the command pulses, the ring registers, the statistics
-and the interrupt. ``mdt_wr`` queues the echo, no-echo and frame records
+template buffers with their statistics, the command pulses, the ring
+registers, the statistics counters and the interrupt. ``mdt_wr`` queues the echo, no-echo and frame records
 of both lanes, gives them ring slots and writes them to memory as AXI4
 bursts. Both units run on ``clk`` with the synchronized active-low reset,
 and their ports are those of the Microarchitecture document, sections 4.6
@@ -16,7 +16,8 @@ Specification, sections 7, 8 and 10, and ``sw/mdt_regs.h`` gives the same
 offsets, fields and reset values to software.
 
 ``mdt_reg`` is split into ``mdt_reg`` (APB decode, settings, template
-buffers, commands, interrupt) and ``mdt_reg_stat`` (statistics counters).
+buffers and their scan, commands, interrupt) and ``mdt_reg_stat``
+(statistics counters).
 ``mdt_wr`` is one module.
 
 2 mdt_reg
@@ -35,8 +36,8 @@ phase (and in a wait cycle), because APB4 holds them stable until the
 transfer completes. The read multiplexer, the merged write value, the
 legality check and the address error are registered there. Only two checks
 are made in the access phase from live inputs: LOAD_TPL against
-``sch_tpl_job``, and RING_BASE or RING_SIZE against ``sch_running``,
-``sch_busy`` and ``wr_busy``. PRDATA is the registered read value, so a
+``sch_tpl_job`` and the template scan, and RING_BASE or RING_SIZE against
+``sch_running``, ``sch_busy`` and ``wr_busy``. PRDATA is the registered read value, so a
 register read shows its value in the setup cycle. PSLVERR is high only in
 the completing access phase.
 
@@ -70,8 +71,35 @@ Bits above a field must be zero, and a FIR coefficient must lie in -2,048 to
 2,047 (bits 31:11 all equal). TPL_DATA must have bits 31:16 zero, and a
 write that enables only one of its two low bytes is illegal. CMD must have
 bits 31:4 zero, RUN and STOP together are illegal, and LOAD_TPL while
-``sch_tpl_job`` is high is refused. An illegal write changes nothing,
-including any other command bits of the same CMD write.
+``sch_tpl_job`` is high or the template scan runs is refused. An illegal
+write changes nothing, including any other command bits of the same CMD
+write.
+
+The following table gives the value limits that are more than a field
+width.
+
+=============== ============================ ====================================
+Register        Legal values                 Reason
+=============== ============================ ====================================
+CFG_BINS        256, 512, 1,024, 2,048       transform sizes
+CFG_BINW        1, 2, 4, 8                   shift of the bin mapping
+CFG_SHOTS       1 to 4,095                   12-bit shot counter
+CFG_PERIOD      32 to 65,535                 shortest shot period
+CFG_TDC_LAT     0 to 184                     gate end inside the shot timeout
+CFG_CH_EN       nonzero                      a frame needs a channel
+CFG_DITHER_SEED nonzero                      LFSR lock-up state
+CFG_SCALE_FWD   0 to 0xFFF                   mask in bits 10:0, AUTO in bit 11
+CFG_PK_SEP      1 to 63                      peak separation window
+CFG_PK_MIN      0 to 255                     detection floor in photons
+RING_SIZE       2 to 65,535                  one slot always stays free
+RING_TAIL       below RING_SIZE              ring index
+=============== ============================ ====================================
+
+The gate end lies CFG_TDC_LAT + ceil((8 x dither + CFG_GATE + N x
+CFG_BINW) / 100) cycles after the fire, which is at most CFG_TDC_LAT +
+ceil((8 x 255 + 65,535 + 2,048 x 8) / 100) = CFG_TDC_LAT + 840 cycles. The
+shot timeout is 1,024 cycles, so 184 is the largest CFG_TDC_LAT that keeps
+every gate end inside the timeout whatever the other settings are.
 
 2.3 Settings
 ------------
@@ -79,21 +107,63 @@ including any other command bits of the same CMD write.
 CFG_BINS and CFG_BINW are stored as 2-bit codes and read back as the
 written values. ``reg_cfg`` carries the settings at the MDT_CFG_* offsets of
 ``mdt_defs.vh``, FIR coefficient j in bits 123 + 12j up. FIR_COEF reads are
-sign-extended. The FIR coefficients reset to 0.
+sign-extended. The FIR coefficients reset to 0. CFG_SCALE_FWD resets to
+0xDFF, so AUTO is set, and its bit 11 drives ``reg_cfg[MDT_CFG_AUTO]``
+while bits 10:0 stay at MDT_CFG_SFWD_LSB. CFG_PK_MIN resets to 3 and sits
+at MDT_CFG_PKMIN_LSB.
 
 2.4 Template buffers
 --------------------
 
-Two ``mdt_ram_sp`` of 256 x 16 hold the template. A pointer bit selects the
-committed buffer. The staging buffer is written by TPL_DATA at TPL_INDEX,
-and TPL_INDEX then advances modulo 256. The committed buffer is read by
-``sch_tpl_rd_en`` at ``sch_tpl_rd_addr`` and ``reg_tpl_rd_data`` follows one
-cycle later, from the buffer that was committed at the read. LOAD_TPL flips
-the pointer, sets the valid bit, returns TPL_INDEX to 0 and pulses
-``reg_tpl_load``. Reset clears the valid bit and the pointer. The contents
-are undefined after reset.
+Both 256-sample buffers are the two halves of one ``mdt_ram_2p`` of
+512 x 16, which maps to RM_IHPSG13_2P_512x16. A pointer bit selects the
+committed half and is the top address bit of every port. The staging half
+is written through the write port by TPL_DATA at TPL_INDEX, and TPL_INDEX
+then advances modulo 256. The committed half is read through the read port,
+by ``sch_tpl_rd_en`` at ``sch_tpl_rd_addr`` or by the scan of section 2.5,
+and ``reg_tpl_rd_data`` follows one cycle later from the half that was
+committed at the read. Because writes always go to the staging half and
+reads to the committed half, the ports never address the same word.
 
-2.5 Interrupt and statistics
+LOAD_TPL flips the pointer, sets the valid bit, returns TPL_INDEX to 0,
+starts the scan and pulses ``reg_tpl_load``. Reset clears the valid bit,
+the pointer and the scan. The contents are undefined after reset.
+
+2.5 Template statistics
+-----------------------
+
+The edge that commits LOAD_TPL starts a scan of the new committed half. It
+reads addresses 0 to 255 on consecutive cycles, forms |t| one cycle after
+each word returns and accumulates
+
+* ``reg_tpl_tmax``, the largest |t| (16 bits, 32,768 for -32,768), and
+* ``reg_tpl_tsum``, the sum of |t| (24 bits, at most 256 x 32,768).
+
+Both are cleared at the start and are final when the scan ends, 258 cycles
+after the committing edge. The following table gives the signals of the
+scan.
+
+=================== ==========================================================
+Signal              High
+=================== ==========================================================
+``reg_tpl_scan``    in the access cycle of any LOAD_TPL write and for the 258
+                    cycles of the scan
+STATUS.TPL_JOB      while ``sch_tpl_job`` is high or the scan runs
+=================== ==========================================================
+
+``mdt_sch`` starts no template job while ``reg_tpl_scan`` is high, so the
+scan owns the read port. The flag covers the access cycle of every LOAD_TPL
+write, refused or not, because a job deciding to start in that cycle would
+otherwise read the committed half together with the scan. That term makes
+``reg_tpl_scan`` depend on PSEL and PENABLE in the access cycle, a path of a
+few gates from the APB inputs to the template start in ``mdt_sch``, which
+must be kept in mind for the input delay of the APB ports. A LOAD_TPL while
+the scan runs gets PSLVERR and changes nothing, so a second load cannot
+restart it. The scan runs at LOAD_TPL time and adds no latency to frames.
+``reg_tpl_tmax`` and ``reg_tpl_tsum`` are constant during a template job,
+since LOAD_TPL is refused then.
+
+2.6 Interrupt and statistics
 ----------------------------
 
 IRQ_STATUS is updated every cycle as (status and not cleared bits) or new
@@ -221,9 +291,19 @@ stat            every counter, 16 drops in one cycle, CLR_STAT with an
                 increment of every counter in the access cycle, increment
                 one cycle later, saturation, CH_RATE and CH_OOG
 cmd             command pulses, RUN with STOP refused, ``reg_cfg`` image
-tpl             staging writes with wrap, LOAD_TPL, committed reads during
-                staging writes, LOAD_TPL refused during a job and in the
-                cycle a job starts, swap, reset clears valid
+tpl             staging writes with wrap, LOAD_TPL, committed reads of a
+                template job during staging writes, LOAD_TPL refused during a
+                job and in the cycle a job starts, swap, reset clears valid
+tpl_stats       TMAX and TSUM against the bench for random, all-zero, all
+                -32,768, 0/1, all 32,767 and small templates with one
+                -32,768, LOAD_TPL refused during the scan (with CLR_STAT in
+                the same write), staging writes during the scan, reset in
+                the middle of a scan
+limits          CFG_PK_MIN reset, legal values and every illegal class
+                (bits 8 to 31, byte strobes), CFG_PK_SEP 63 legal, 0, 64
+                and 255 illegal, CFG_TDC_LAT 184 legal, 185 and 255
+                illegal, CFG_SCALE_FWD with AUTO and bit 12, AUTO reset
+                value and its ``reg_cfg`` bit
 ring            RING_BASE and RING_SIZE refused while running or busy and
                 when busy rises in the access cycle, tail reset, limits
 reset_mid       reset in an access phase, a transfer in the first cycle
@@ -235,6 +315,15 @@ header          ``sw/mdt_regs.h`` values and record field macros against
 
 The saturation case presets two counters near 2^32 through a hierarchical
 force, because counting there takes too long.
+
+The model predicts ``reg_tpl_scan`` before every clock edge, the scan
+length of 258 cycles and the refusal of LOAD_TPL during it. Whenever the
+scan is over and every committed sample has been written, TMAX and TSUM are
+compared with values computed by the bench from its copy of the buffer.
+The checker ``mdt_reg_chk`` asserts that the scan and a template job never
+read in the same cycle, that LOAD_TPL is never taken during either, and
+that the settings never hold CFG_PK_SEP above 63 or CFG_TDC_LAT above
+184.
 
 The following table lists the writer bench cases. Its AXI4 slave memory
 stalls AW and W at random, delays responses at random and can answer

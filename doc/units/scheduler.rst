@@ -81,10 +81,11 @@ is never counted as held by ``mdt_seq`` while the pipeline runs.
 4 Template jobs
 ===============
 
-The unit keeps the size code and CFG_SCALE_FWD of the last template job and
-a stale bit. The stale bit is set by reset and by ``reg_tpl_load``, and it
-is cleared when a job is attached. A load in the cycle of an attach leaves
-it set. The following table gives the attach rule at preparation.
+The stored spectrum is described by the size code, AUTO and the forward
+mask (CFG_SCALE_FWD bits 10:0) of the last attached template job, and by a
+stale bit. The stale bit is set by reset and by ``reg_tpl_load``, and it is
+cleared when a job is attached. A load in the cycle of an attach leaves it
+set. The following table gives the attach rule at preparation, in order.
 
 ============================================ =================================
 Frame at preparation                         Outcome
@@ -93,15 +94,24 @@ PULSE                                        no job
 CODED, ``reg_tpl_valid`` low                 NOTPL, ``sch_no_template``, no job
 CODED, valid, stale                          job
 CODED, valid, size code differs              job
-CODED, valid, CFG_SCALE_FWD differs          job (all 11 bits are compared)
+CODED, valid, AUTO differs                   job
+CODED, valid, AUTO clear, mask differs       job (all 11 bits are compared)
 CODED, valid, none of the above              no job
 ============================================ =================================
 
+With AUTO set in both the snapshot and the stored spectrum the mask is not
+compared, because every job is then scaled from its own bounds.
+
 A job is queued to both lanes at once and does not wait for admission. It
-starts when both feeders have reached it, and the two lanes receive the
-same sample in the same cycle. The reader issues ``sch_tpl_rd_en`` with
-addresses 0 to 255 on consecutive cycles, takes ``reg_tpl_rd_data`` one
-cycle later, and pads with zeros up to N samples. ``sch_tpl_job`` is high
+starts when both feeders have reached it and ``reg_tpl_scan`` is low, and
+the two lanes receive the same sample in the same cycle. The scan of the
+register block reads the committed template after LOAD_TPL to form TMAX and
+TSUM, and holding the job until it ends keeps the template read port to one
+reader. The job still counts N in the backlog while it waits.
+
+The reader issues ``sch_tpl_rd_en`` with addresses 0 to 255 on consecutive
+cycles, takes ``reg_tpl_rd_data`` one cycle later, and pads with zeros up
+to N samples. ``sch_tpl_job`` is high
 from the cycle after the start until the cycle in which the word of address
 255 returns, so LOAD_TPL cannot change the committed buffer during the read.
 The first template sample reaches the lane three cycles after the start.
@@ -161,10 +171,27 @@ The side-band follows the Microarchitecture document, section 3: first and
 last per job, the channel for data jobs, the job type, the buffer as the
 snapshot bit, and asat zero. ``sch_lane_early`` takes ``tdc_early`` of the
 buffer and channel with the first sample of a data job and holds it until
-the next one. Between two channel jobs the lane sees no sample while the
-next readout starts, at most four cycles by the readout's specification.
-Inside a job and between the last data sample and the flush there is no
-gap.
+the next one.
+
+``sch_lane_info`` is loaded with the first sample of every job and held
+until the next first sample. The following table gives its contents.
+
+========= ==================================================================
+Job       ``sch_lane_info``
+========= ==================================================================
+data      ``tdc_accepted`` of the buffer and channel (the accepted count A)
+          in bits 22:0, zero above
+template  ``reg_tpl_tmax`` in bits 15:0 and ``reg_tpl_tsum`` in bits 39:16
+flush     zero
+========= ==================================================================
+
+The data job's count is selected with the readout start, like the early
+count, and ``mdt_tdc`` holds it from the frame's close until the next frame
+on the buffer starts, which cannot happen while the buffer is in PROC.
+
+Between two channel jobs the lane sees no sample while the next readout
+starts, at most four cycles by the readout's specification. Inside a job
+and between the last data sample and the flush there is no gap.
 
 Saturated bins are counted per buffer from ``hst_sat_inc`` of each lane,
 attributed to the buffer of that lane's last readout start.
@@ -230,7 +257,13 @@ Case           Content
 pingpong       12 frames, buffer states checked, every state visited
 lock           CFG_LOCK over a mode, 16 FIR taps, size and bin width change
                crossing frame boundaries, every frame all-old or all-new
-tpl_rules      one frame per step through the attach rules
+tpl_rules      one frame per step through the attach rules, including AUTO
+               set and cleared, the mask changed with AUTO clear (job) and
+               with AUTO set (no job), N changed under AUTO, and peak
+               settings that do not matter
+tpl_scan       template jobs held behind the scan after LOAD_TPL for
+               random, all -32,768 and all-zero templates, loads refused
+               during a job and during the scan
 short_coded    CODED frames with CFG_SHOTS 10 and 1 and a template job each
 backlog        acquisition much shorter than processing
 stop_mid       STOP during acquisition and during processing
@@ -238,15 +271,25 @@ run_sweep      RUN during the sweep, STOP cancelling it
 flush_order    all four sizes, random channel masks
 odd_channels   one, three and five channels, lane 1 empty
 reset_mid      resets during a template read, an acquisition and a lane feed
-random         random settings, loads, locks, STOP and RUN, shot timeouts
+random         random settings (AUTO and CFG_PK_MIN included), loads,
+               locks, STOP and RUN, shot timeouts
 slow_ends      late ``seq_shots_done`` and late ``hst_rd_done``
 ============== ==============================================================
+
+The model checks ``sch_lane_info`` with the first sample of every job. Its
+accepted counts are random 23-bit values, zero and 2^23 - 1 written at
+each frame close, and its register stand-in raises ``reg_tpl_scan`` for 259
+cycles from each load, with TMAX and TSUM random until the scan ends.
 
 The bound checker ``mdt_sch_chk`` asserts the state order, one frame
 acquiring at a time, starts only on a FREE and admitted buffer, readouts
 only of a PROC buffer, unchanged snapshot slots while owned or pending,
-joint template samples, no backlog underflow, queue bound, and the frame
-record after all channel records of its frame.
+joint template samples on every lane, no template job started during the
+scan, the job information of flush, template and data jobs, no backlog
+underflow, queue bound, and the frame record after all channel records of
+its frame. It takes NUM_LANES, the snapshot width and the job information
+width as parameters. It elaborates with three and four lanes (Verilator
+lint), but it has been simulated with two lanes only.
 
 The formal harness in ``dv/formal/sch`` proves buffer ownership at 2
 channels and 2 lanes with free inputs, under the sequencer's rule that a

@@ -22,6 +22,10 @@ module mdt_reg_chk #(
     input logic        reg_tpl_load,
     input logic        reg_ring_cfg_wr,
     input logic        sch_tpl_job,
+    input logic        sch_tpl_rd_en,
+    input logic        reg_scan_busy,
+    input logic        reg_scan_rd,
+    input logic        reg_tpl_scan,
     input logic        sch_running,
     input logic        sch_busy,
     input logic        wr_busy,
@@ -34,6 +38,7 @@ module mdt_reg_chk #(
     input logic [15:0] reg_cfg_chen,
     input logic [15:0] reg_cfg_seed,
     input logic [ 7:0] reg_cfg_pksep,
+    input logic [ 7:0] reg_cfg_lat,
     input logic [ 5:0] reg_irq_status,
     input logic [ 5:0] reg_irq_enable,
     input logic        irq
@@ -99,8 +104,31 @@ module mdt_reg_chk #(
   else $error("TEST FAILED: RUN and STOP issued together");
 
   a_load_not_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_tpl_load |-> $past(!sch_tpl_job))
-  else $error("TEST FAILED: LOAD_TPL taken while a template job ran");
+  assert property (@(posedge clk) disable iff (!rst_n) reg_tpl_load |-> $past(
+      !sch_tpl_job && !reg_scan_busy
+  ))
+  else $error("TEST FAILED: LOAD_TPL taken while a template job or the statistics scan ran");
+
+  // --------------------------------------------------------------------------
+  // Template statistics scan
+  // --------------------------------------------------------------------------
+  a_scan_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_tpl_load |-> reg_scan_busy)
+  else $error("TEST FAILED: no statistics scan after LOAD_TPL");
+
+  a_scan_port_own :
+  assert property (@(posedge clk) disable iff (!rst_n) !(reg_scan_rd && sch_tpl_rd_en))
+  else $error("TEST FAILED: template job read during the statistics scan");
+
+  a_scan_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_scan_busy |-> reg_tpl_scan)
+  else $error("TEST FAILED: reg_tpl_scan low during the statistics scan");
+
+  a_scan_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      reg_scan_busy
+  ) |-> reg_scan_busy [* 258] ##1 !reg_scan_busy)
+  else $error("TEST FAILED: statistics scan not 258 cycles long");
 
   a_ring_cfg_idle :
   assert property (@(posedge clk) disable iff (!rst_n) reg_ring_cfg_wr |-> $past(
@@ -114,7 +142,7 @@ module mdt_reg_chk #(
   a_legal_settings :
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_cfg_shots != 0 && reg_cfg_period >= 32 && reg_cfg_chen != 0
-      && reg_cfg_seed != 0 && reg_cfg_pksep != 0)
+      && reg_cfg_seed != 0 && reg_cfg_pksep != 0 && reg_cfg_pksep <= 63 && reg_cfg_lat <= 184)
   else $error("TEST FAILED: a setting holds an illegal value");
 
   a_legal_ring :
@@ -155,6 +183,10 @@ bind mdt_reg mdt_reg_chk #(
     .reg_tpl_load   (reg_tpl_load),
     .reg_ring_cfg_wr(reg_ring_cfg_wr),
     .sch_tpl_job    (sch_tpl_job),
+    .sch_tpl_rd_en  (sch_tpl_rd_en),
+    .reg_scan_busy  (reg_scan_busy),
+    .reg_scan_rd    (reg_scan_rd),
+    .reg_tpl_scan   (reg_tpl_scan),
     .sch_running    (sch_running),
     .sch_busy       (sch_busy),
     .wr_busy        (wr_busy),
@@ -167,6 +199,7 @@ bind mdt_reg mdt_reg_chk #(
     .reg_cfg_chen   (reg_cfg_chen),
     .reg_cfg_seed   (reg_cfg_seed),
     .reg_cfg_pksep  (reg_cfg_pksep),
+    .reg_cfg_lat    (reg_cfg_lat),
     .reg_irq_status (reg_irq_status),
     .reg_irq_enable (reg_irq_enable),
     .irq            (irq)

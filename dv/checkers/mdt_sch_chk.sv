@@ -4,31 +4,37 @@
 
 module mdt_sch_chk #(
     parameter int NUM_CHANNELS = 16,
-    parameter int NUM_LANES    = 2
+    parameter int NUM_LANES    = 2,
+    parameter int SNAP_W       = 341,
+    parameter int JINFO_W      = 40
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [             5:0] buf_state,
-    input logic [           663:0] snap,
-    input logic                    seq_frame_start,
-    input logic                    seq_pending,
-    input logic                    seq_admit,
-    input logic                    seq_buf,
-    input logic [   NUM_LANES-1:0] rd_start,
-    input logic [   NUM_LANES-1:0] rd_buf,
-    input logic                    tpl_rd_en,
-    input logic                    tpl_job,
-    input logic [   NUM_LANES-1:0] lane_valid,
-    input logic [NUM_LANES*10-1:0] lane_sb,
-    input logic [   NUM_LANES-1:0] pk_rec_valid,
-    input logic [   NUM_LANES-1:0] pk_rec_last,
-    input logic                    wr_frame_valid,
-    input logic [           127:0] wr_frame,
-    input logic                    push_frame,
-    input logic                    push_tpl,
-    input logic [             2:0] queue_wr,
-    input logic [ NUM_LANES*3-1:0] queue_rd,
-    input logic [NUM_LANES*17-1:0] backlog
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [                  5:0] buf_state,
+    input logic [         2*SNAP_W-1:0] snap,
+    input logic                         seq_frame_start,
+    input logic                         seq_pending,
+    input logic                         seq_admit,
+    input logic                         seq_buf,
+    input logic [        NUM_LANES-1:0] rd_start,
+    input logic [        NUM_LANES-1:0] rd_buf,
+    input logic                         tpl_rd_en,
+    input logic                         tpl_job,
+    input logic [        NUM_LANES-1:0] lane_valid,
+    input logic [     NUM_LANES*10-1:0] lane_sb,
+    input logic [NUM_LANES*JINFO_W-1:0] lane_info,
+    input logic                         tpl_scan,
+    input logic [                 15:0] tpl_tmax,
+    input logic [                 23:0] tpl_tsum,
+    input logic [        NUM_LANES-1:0] pk_rec_valid,
+    input logic [        NUM_LANES-1:0] pk_rec_last,
+    input logic                         wr_frame_valid,
+    input logic [                127:0] wr_frame,
+    input logic                         push_frame,
+    input logic                         push_tpl,
+    input logic [                  2:0] queue_wr,
+    input logic [                  2:0] queue_rd       [NUM_LANES],
+    input logic [                 16:0] backlog        [NUM_LANES]
 );
 
   `include "mdt_defs.vh"
@@ -63,7 +69,7 @@ module mdt_sch_chk #(
   // Previous-cycle copies, kept here because $past of generate-local nets is
   // not reliable in the simulator
   logic [5:0] state_prev;
-  logic [663:0] snap_prev;
+  logic [2*SNAP_W-1:0] snap_prev;
   logic pending_prev;
   logic seq_buf_prev;
   logic valid_prev;
@@ -134,9 +140,12 @@ module mdt_sch_chk #(
   // Lanes read only buffers in PROC
   // --------------------------------------------------------------------------
   for (genvar l = 0; l < NL; l++) begin : g_lane
-    wire [ 9:0] sb = lane_sb[l*10+:10];
-    wire [16:0] lane_backlog = backlog[l*17+:17];
-    wire [ 2:0] used = queue_wr - queue_rd[l*3+:3];
+    wire [9:0] sb = lane_sb[l*10+:10];
+    wire [JINFO_W-1:0] info = lane_info[l*JINFO_W+:JINFO_W];
+    wire [16:0] lane_backlog = backlog[l];
+    wire [2:0] used = queue_wr - queue_rd[l];
+    wire first_of_job = lane_valid[l] && sb[MDT_SB_FIRST];
+    wire [1:0] job = sb[MDT_SB_JOB_LSB+:2];
 
     a_read_proc :
     assert property (@(posedge clk) disable iff (!rst_n) rd_start[l] |-> (state_of(
@@ -156,6 +165,22 @@ module mdt_sch_chk #(
     a_queue_bound :
     assert property (@(posedge clk) disable iff (!rst_n) used <= 3'd4)
     else $error("lane %0d: job queue overflow", l);
+
+    a_info_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (first_of_job && job == MDT_JOB_FLUSH) |-> (info == '0))
+    else $error("lane %0d: job information of a flush job not zero", l);
+
+    a_info_template :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (first_of_job && job == MDT_JOB_TPL) |->
+        (info[MDT_JINFO_TMAX_LSB+:16] == tpl_tmax && info[MDT_JINFO_TSUM_LSB+:24] == tpl_tsum))
+    else $error("lane %0d: job information of a template job is not TMAX and TSUM", l);
+
+    a_info_data_width :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (first_of_job && job == MDT_JOB_DATA) |-> (info[JINFO_W-1:MDT_ACC_W] == '0))
+    else $error("lane %0d: job information of a data job above the accepted count", l);
   end
 
   // --------------------------------------------------------------------------
@@ -169,12 +194,33 @@ module mdt_sch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(push_frame && push_tpl))
   else $error("frame and template pushes in one cycle");
 
-  wire lane0_tpl = lane_valid[0] && (lane_sb[MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL);
-  wire lane1_tpl = lane_valid[1] && (lane_sb[10+MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL);
+  logic [NL-1:0] lane_tpl;
+
+  always_comb begin
+    for (int l = 0; l < NL; l++)
+    lane_tpl[l] = lane_valid[l] && (lane_sb[l*10+MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL);
+  end
 
   a_tpl_joint :
-  assert property (@(posedge clk) disable iff (!rst_n) lane0_tpl == lane1_tpl)
-  else $error("template samples not fed jointly to both lanes");
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_tpl == '0) || (&lane_tpl))
+  else $error("template samples not fed jointly to every lane");
+
+  logic tpl_job_prev;
+  logic tpl_scan_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpl_job_prev  <= 1'b0;
+      tpl_scan_prev <= 1'b0;
+    end else begin
+      tpl_job_prev  <= tpl_job;
+      tpl_scan_prev <= tpl_scan;
+    end
+  end
+
+  a_tpl_not_in_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) (tpl_job && !tpl_job_prev) |-> !tpl_scan_prev)
+  else $error("template job started during the statistics scan");
 
   // --------------------------------------------------------------------------
   // Frame record after every channel record of its frame
@@ -234,7 +280,9 @@ endmodule
 
 bind mdt_sch mdt_sch_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
-    .NUM_LANES   (NUM_LANES)
+    .NUM_LANES   (NUM_LANES),
+    .SNAP_W      (MDT_SNAP_W),
+    .JINFO_W     (MDT_JINFO_W)
 ) u_mdt_sch_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -250,6 +298,10 @@ bind mdt_sch mdt_sch_chk #(
     .tpl_job        (sch_tpl_job),
     .lane_valid     (sch_lane_valid),
     .lane_sb        (sch_lane_sb),
+    .lane_info      (sch_lane_info),
+    .tpl_scan       (reg_tpl_scan),
+    .tpl_tmax       (reg_tpl_tmax),
+    .tpl_tsum       (reg_tpl_tsum),
     .pk_rec_valid   (pk_rec_valid),
     .pk_rec_last    (pk_rec_last),
     .wr_frame_valid (sch_wr_frame_valid),
@@ -257,6 +309,6 @@ bind mdt_sch mdt_sch_chk #(
     .push_frame     (sch_push_frame),
     .push_tpl       (sch_push_tpl),
     .queue_wr       (sch_q_wr_r),
-    .queue_rd       ({sch_q_rd_r[1], sch_q_rd_r[0]}),
-    .backlog        ({sch_backlog_r[1], sch_backlog_r[0]})
+    .queue_rd       (sch_q_rd_r),
+    .backlog        (sch_backlog_r)
 );

@@ -19,7 +19,8 @@ module mdt_tdc_chk #(
     input logic [   NUM_CHANNELS-1:0] tdc_hst_valid,
     input logic [   NUM_CHANNELS-1:0] hst_tdc_pop,
     input logic                       tdc_last_pending,
-    input logic                       tdc_frame_closed
+    input logic                       tdc_frame_closed,
+    input logic [NUM_CHANNELS*46-1:0] tdc_accepted
 );
 
   localparam int NC = NUM_CHANNELS;
@@ -124,6 +125,38 @@ module mdt_tdc_chk #(
     a_pop_valid :
     assert property (@(posedge clk) disable iff (!rst_n) hst_tdc_pop[c] |-> tdc_hst_valid[c])
     else $error("TEST FAILED: channel %0d: pop of an empty FIFO", c);
+
+    // Accepted counts step only by a write of their own tag or by the clear
+    for (genvar b = 0; b < 2; b++) begin : g_acc
+      wire [22:0] count = tdc_accepted[(b*NC+c)*23+:23];
+      wire clear = seq_frame_start && seq_fire && seq_acq && (seq_buf == b);
+      wire write = tdc_push_s3[c] && (tdc_evt_s3[c*12+11] == b);
+      logic [22:0] count_prev;
+      logic clear_prev;
+      logic write_prev;
+      logic valid_prev;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_prev <= '0;
+          clear_prev <= 1'b0;
+          write_prev <= 1'b0;
+          valid_prev <= 1'b0;
+        end else begin
+          count_prev <= count;
+          clear_prev <= clear;
+          write_prev <= write;
+          valid_prev <= 1'b1;
+        end
+      end
+
+      wire [22:0] count_expect = clear_prev ? 23'd0
+          : (write_prev && count_prev != 23'h7F_FFFF) ? count_prev + 23'd1 : count_prev;
+
+      a_acc_step :
+      assert property (@(posedge clk) disable iff (!rst_n) valid_prev |-> count == count_expect)
+      else $error("TEST FAILED: channel %0d: accepted count of buffer %0d stepped wrongly", c, b);
+    end
   end
 
 endmodule
@@ -145,5 +178,6 @@ bind mdt_tdc mdt_tdc_chk #(
     .tdc_hst_valid   (tdc_hst_valid),
     .hst_tdc_pop     (hst_tdc_pop),
     .tdc_last_pending(tdc_last_pending),
-    .tdc_frame_closed(tdc_frame_closed)
+    .tdc_frame_closed(tdc_frame_closed),
+    .tdc_accepted    (tdc_accepted)
 );

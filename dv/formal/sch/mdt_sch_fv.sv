@@ -15,6 +15,7 @@ module mdt_sch_fv (
     stop,
     tpl_load,
     tpl_valid,
+    tpl_scan,
     sweep_busy,
     drained,
     rd_valid,
@@ -47,6 +48,7 @@ module mdt_sch_fv (
   input logic stop;
   input logic tpl_load;
   input logic tpl_valid;
+  input logic tpl_scan;
   input logic sweep_busy;
   input logic [1:0] drained;
   input logic [NL-1:0] rd_valid;
@@ -103,6 +105,7 @@ module mdt_sch_fv (
   wire [NL*MDT_PIL_W-1:0] sch_lane_data;
   wire [NL*MDT_SB_W-1:0] sch_lane_sb;
   wire [NL*MDT_CNT_W-1:0] sch_lane_early;
+  wire [NL*MDT_JINFO_W-1:0] sch_lane_info;
   wire sch_wr_frame_valid;
   wire [MDT_REC_W-1:0] sch_wr_frame;
   wire sch_running;
@@ -138,6 +141,10 @@ module mdt_sch_fv (
       .tdc_frame_closed  (frame_closed),
       .tdc_frame_drops   (16'd0),
       .tdc_early         ({2 * NC * MDT_CNT_W{1'b0}}),
+      .tdc_accepted      ({2 * NC * MDT_ACC_W{1'b0}}),
+      .reg_tpl_scan      (tpl_scan),
+      .reg_tpl_tmax      ({MDT_TMAX_W{1'b0}}),
+      .reg_tpl_tsum      ({MDT_TSUM_W{1'b0}}),
       .pk_rec_valid      (rec_valid),
       .pk_rec_last       (rec_last),
       .sch_acq_snap      (sch_acq_snap),
@@ -156,6 +163,7 @@ module mdt_sch_fv (
       .sch_lane_data     (sch_lane_data),
       .sch_lane_sb       (sch_lane_sb),
       .sch_lane_early    (sch_lane_early),
+      .sch_lane_info     (sch_lane_info),
       .sch_wr_frame_valid(sch_wr_frame_valid),
       .sch_wr_frame      (sch_wr_frame),
       .sch_running       (sch_running),

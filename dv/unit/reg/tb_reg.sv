@@ -9,6 +9,8 @@ module tb_reg;
   localparam int NC = 16;
   localparam int NL = 2;
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int LAT_MAX = 184;
+  localparam int SCAN_CYCLES = 258;
 
   import "DPI-C" function int mdt_header_count();
   import "DPI-C" function int unsigned mdt_header_value(input int idx);
@@ -68,6 +70,9 @@ module tb_reg;
   wire [MDT_RING_W-1:0] reg_ring_size;
   wire [MDT_RING_W-1:0] reg_ring_tail;
   wire reg_ring_cfg_wr;
+  wire reg_tpl_scan;
+  wire [MDT_TMAX_W-1:0] reg_tpl_tmax;
+  wire [MDT_TSUM_W-1:0] reg_tpl_tsum;
   wire irq;
 
   logic sch_tpl_rd_en = 1'b0;
@@ -125,6 +130,9 @@ module tb_reg;
       .sch_busy        (sch_busy),
       .sch_buf_state   (sch_buf_state),
       .sch_no_template (sch_no_template),
+      .reg_tpl_scan    (reg_tpl_scan),
+      .reg_tpl_tmax    (reg_tpl_tmax),
+      .reg_tpl_tsum    (reg_tpl_tsum),
       .hst_sweep_busy  (hst_sweep_busy),
       .hst_sat_inc     (hst_sat_inc),
       .tdc_drop        (tdc_drop),
@@ -158,7 +166,19 @@ module tb_reg;
   logic m_tpl_valid;
   logic [7:0] m_tpl_index;
   logic [15:0] m_tpl_buf[2][256];
+  bit m_tpl_written[2][256];
   int m_tpl_commit;
+
+  // Statistics scan: busy for SCAN_CYCLES from the edge that commits LOAD_TPL
+  int m_scan_left;
+  logic m_load_now = 1'b0;
+  logic [15:0] m_tmax;
+  logic [23:0] m_tsum;
+  bit m_stats_known;
+  logic [15:0] m_tmax_next;
+  logic [23:0] m_tsum_next;
+  bit m_stats_known_next;
+  int n_stats_checks = 0;
 
   // Pulses the APB task arms for the access cycle of an accepted write
   logic [5:0] m_irq_clr_now = '0;
@@ -182,7 +202,8 @@ module tb_reg;
       MDT_ADDR_CFG_BINW, MDT_ADDR_CFG_GATE, MDT_ADDR_CFG_SHOTS, MDT_ADDR_CFG_PERIOD,
       MDT_ADDR_CFG_TDC_LAT, MDT_ADDR_CFG_CH_EN, MDT_ADDR_CFG_SEED, MDT_ADDR_CFG_SFWD,
       MDT_ADDR_CFG_SINV, MDT_ADDR_CFG_XSHIFT, MDT_ADDR_CFG_FSHIFT, MDT_ADDR_CFG_PK_K,
-      MDT_ADDR_CFG_PK_SEP, MDT_ADDR_RING_BASE, MDT_ADDR_RING_SIZE, MDT_ADDR_RING_TAIL,
+      MDT_ADDR_CFG_PK_SEP, MDT_ADDR_CFG_PK_MIN, MDT_ADDR_RING_BASE, MDT_ADDR_RING_SIZE,
+      MDT_ADDR_RING_TAIL,
       MDT_ADDR_TPL_INDEX:
       return K_RW;
       default: return K_UNDEF;
@@ -202,13 +223,15 @@ module tb_reg;
       MDT_ADDR_CFG_GATE: return v <= 65535;
       MDT_ADDR_CFG_SHOTS: return v >= 1 && v <= 4095;
       MDT_ADDR_CFG_PERIOD: return v >= 32 && v <= 65535;
-      MDT_ADDR_CFG_TDC_LAT: return v <= 255;
+      MDT_ADDR_CFG_TDC_LAT: return v <= LAT_MAX;
       MDT_ADDR_CFG_CH_EN: return v >= 1 && v <= 16'hFFFF;
       MDT_ADDR_CFG_SEED: return v >= 1 && v <= 16'hFFFF;
-      MDT_ADDR_CFG_SFWD, MDT_ADDR_CFG_SINV: return v <= 11'h7FF;
+      MDT_ADDR_CFG_SFWD: return v <= 12'hFFF;
+      MDT_ADDR_CFG_SINV: return v <= 11'h7FF;
       MDT_ADDR_CFG_XSHIFT, MDT_ADDR_CFG_FSHIFT: return v <= 31;
       MDT_ADDR_CFG_PK_K: return v <= 255;
-      MDT_ADDR_CFG_PK_SEP: return v >= 1 && v <= 255;
+      MDT_ADDR_CFG_PK_SEP: return v >= 1 && v <= 63;
+      MDT_ADDR_CFG_PK_MIN: return v <= 255;
       MDT_ADDR_RING_BASE: return v[3:0] == 4'd0;
       MDT_ADDR_RING_SIZE: return v >= 2 && v <= 65535;
       MDT_ADDR_RING_TAIL: return v < m_rw[MDT_ADDR_RING_SIZE];
@@ -225,7 +248,7 @@ module tb_reg;
       sch_buf_state[2:0],
       3'd0,
       sch_busy || wr_busy,
-      sch_tpl_job,
+      sch_tpl_job || (m_scan_left != 0),
       m_tpl_valid,
       hst_sweep_busy,
       sch_running
@@ -269,12 +292,13 @@ module tb_reg;
     m_rw[MDT_ADDR_CFG_TDC_LAT] = 32'(MDT_RST_LAT);
     m_rw[MDT_ADDR_CFG_CH_EN] = 32'(MDT_RST_CHEN);
     m_rw[MDT_ADDR_CFG_SEED] = 32'(MDT_RST_SEED);
-    m_rw[MDT_ADDR_CFG_SFWD] = 32'(MDT_RST_SFWD);
+    m_rw[MDT_ADDR_CFG_SFWD] = 32'(MDT_RST_SFWD) | (32'(MDT_RST_AUTO) << MDT_SFWD_AUTO_BIT);
     m_rw[MDT_ADDR_CFG_SINV] = 32'(MDT_RST_SINV);
     m_rw[MDT_ADDR_CFG_XSHIFT] = 32'(MDT_RST_XSHIFT);
     m_rw[MDT_ADDR_CFG_FSHIFT] = 32'(MDT_RST_FSHIFT);
     m_rw[MDT_ADDR_CFG_PK_K] = 32'(MDT_RST_PKK);
     m_rw[MDT_ADDR_CFG_PK_SEP] = 32'(MDT_RST_PKSEP);
+    m_rw[MDT_ADDR_CFG_PK_MIN] = 32'(MDT_RST_PKMIN);
     for (int j = 0; j < 16; j++) m_rw[MDT_ADDR_FIR_COEF+4*j] = 0;
     m_rw[MDT_ADDR_RING_BASE] = 0;
     m_rw[MDT_ADDR_RING_SIZE] = 32'(MDT_RST_RING_SIZE);
@@ -282,6 +306,27 @@ module tb_reg;
     m_rw[MDT_ADDR_TPL_INDEX] = 0;
     m_tpl_valid = 1'b0;
     m_tpl_index = '0;
+    m_tpl_commit = 0;
+  endtask
+
+  // Largest and summed magnitude of a template buffer, known only when every
+  // sample has been written
+  task automatic tpl_stats(input int b, output logic [15:0] tmax, output logic [23:0] tsum,
+                           output bit known);
+    tmax  = '0;
+    tsum  = '0;
+    known = 1'b1;
+    for (int i = 0; i < 256; i++) begin
+      int v;
+      if (!m_tpl_written[b][i]) begin
+        known = 1'b0;
+      end else begin
+        v = int'($signed(m_tpl_buf[b][i]));
+        if (v < 0) v = -v;
+        if (v > int'(tmax)) tmax = 16'(v);
+        tsum = tsum + 24'(v);
+      end
+    end
   endtask
 
   // Cycle model of interrupt status and statistics
@@ -294,7 +339,19 @@ module tb_reg;
     if (!rst_n) begin
       m_irq <= '0;
       for (int i = 0; i < STAT_NUM; i++) m_stat[i] <= '0;
+      m_scan_left <= 0;
+      m_stats_known <= 1'b0;
+      m_tmax <= '0;
+      m_tsum <= '0;
     end else begin
+      if (m_load_now) begin
+        m_scan_left <= SCAN_CYCLES;
+        m_tmax <= m_tmax_next;
+        m_tsum <= m_tsum_next;
+        m_stats_known <= m_stats_known_next;
+      end else if (m_scan_left != 0) begin
+        m_scan_left <= m_scan_left - 1;
+      end
       m_irq <= (m_irq & ~m_irq_clr_now) | {
         wr_axi_err, wr_rec_drop, sch_no_template, seq_shot_timeout, |tdc_drop, wr_frame_done
       };
@@ -321,6 +378,30 @@ module tb_reg;
       n_clr <= n_clr + int'(reg_clr_stat);
       n_load <= n_load + int'(reg_tpl_load);
       n_ring_cfg <= n_ring_cfg + int'(reg_ring_cfg_wr);
+    end
+  end
+
+  // Scan flag and template statistics, sampled ahead of every edge. The flag
+  // is also high in the access cycle of any LOAD_TPL write.
+  always @(posedge clk) begin
+    if (rst_n && pready) begin
+      bit load_access;
+      load_access = psel && penable && pwrite && paddr == MDT_ADDR_CMD && pstrb[0]
+          && pwdata[MDT_CMD_LOAD_TPL];
+      if (reg_tpl_scan !== ((m_scan_left != 0) || load_access))
+        fail($sformatf(
+             "reg_tpl_scan %b, model scan cycles left %0d, LOAD_TPL access %b",
+             reg_tpl_scan,
+             m_scan_left,
+             load_access
+             ));
+      if (m_scan_left == 0 && m_stats_known) begin
+        n_stats_checks++;
+        if (reg_tpl_tmax !== m_tmax || reg_tpl_tsum !== m_tsum)
+          fail($sformatf(
+               "TMAX %0d TSUM %0d, expected %0d and %0d", reg_tpl_tmax, reg_tpl_tsum, m_tmax, m_tsum
+               ));
+      end
     end
   end
 
@@ -351,18 +432,21 @@ module tb_reg;
         v = d & mk;
         if (a == MDT_ADDR_CMD) begin
           err = v[31:4] != 0 || (v[MDT_CMD_RUN] && v[MDT_CMD_STOP])
-              || (v[MDT_CMD_LOAD_TPL] && sch_tpl_job);
+              || (v[MDT_CMD_LOAD_TPL] && (sch_tpl_job || m_scan_left != 0));
           if (!err && v[MDT_CMD_CLR_STAT]) m_stat_clr_now = 1'b1;
           if (!err && v[MDT_CMD_LOAD_TPL]) begin
             m_tpl_commit ^= 1;
             m_tpl_valid = 1'b1;
             m_tpl_index = 0;
+            m_load_now  = 1'b1;
+            tpl_stats(m_tpl_commit, m_tmax_next, m_tsum_next, m_stats_known_next);
           end
         end else begin
           err = !(v[31:16] == 16'h0000 || (v[31:16] == 16'hFFFF && v[15]))
               || !(s[1:0] == 2'b11 || s == 4'b0000);
           if (!err && s != 0) begin
             m_tpl_buf[m_tpl_commit^1][m_tpl_index] = v[15:0];
+            m_tpl_written[m_tpl_commit^1][m_tpl_index] = 1'b1;
             m_tpl_index++;
           end
         end
@@ -385,11 +469,44 @@ module tb_reg;
     endcase
   endtask
 
-  // One transfer. The expected read data is the model's view in the setup
-  // cycle; the expected error of a write is decided in the access cycle.
+  // Transfers are run by one driver process, so that the transfer and model
+  // code is elaborated once and not at every call site
+  bit req_pending = 1'b0;
+  bit req_write;
+  logic [11:0] req_addr;
+  logic [31:0] req_data;
+  logic [3:0] req_strb;
+  bit req_check;
+  logic [31:0] rsp_rdata;
+  bit rsp_err;
+
+  initial begin
+    forever begin
+      wait (req_pending);
+      apb_run(req_write, req_addr, req_data, req_strb, rsp_rdata, rsp_err, req_check);
+      req_pending = 1'b0;
+    end
+  end
+
   task automatic apb(input bit write, input logic [11:0] a, input logic [31:0] d,
                      input logic [3:0] s, output logic [31:0] rdata, output bit err,
                      input bit check = 1'b1);
+    req_write = write;
+    req_addr = a;
+    req_data = d;
+    req_strb = s;
+    req_check = check;
+    req_pending = 1'b1;
+    wait (!req_pending);
+    rdata = rsp_rdata;
+    err   = rsp_err;
+  endtask
+
+  // One transfer. The expected read data is the model's view in the setup
+  // cycle; the expected error of a write is decided in the access cycle.
+  task automatic apb_run(input bit write, input logic [11:0] a, input logic [31:0] d,
+                         input logic [3:0] s, output logic [31:0] rdata, output bit err,
+                         input bit check);
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -417,6 +534,7 @@ module tb_reg;
     #1;
     m_irq_clr_now = '0;
     m_stat_clr_now = 1'b0;
+    m_load_now = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     if (check) begin
@@ -488,6 +606,8 @@ module tb_reg;
     e[MDT_CFG_LAT_LSB+:8] = m_rw[MDT_ADDR_CFG_TDC_LAT][7:0];
     e[MDT_CFG_CHEN_LSB+:16] = m_rw[MDT_ADDR_CFG_CH_EN][15:0];
     e[MDT_CFG_SFWD_LSB+:11] = m_rw[MDT_ADDR_CFG_SFWD][10:0];
+    e[MDT_CFG_AUTO] = m_rw[MDT_ADDR_CFG_SFWD][MDT_SFWD_AUTO_BIT];
+    e[MDT_CFG_PKMIN_LSB+:8] = m_rw[MDT_ADDR_CFG_PK_MIN][7:0];
     e[MDT_CFG_SINV_LSB+:11] = m_rw[MDT_ADDR_CFG_SINV][10:0];
     e[MDT_CFG_XSHIFT_LSB+:5] = m_rw[MDT_ADDR_CFG_XSHIFT][4:0];
     e[MDT_CFG_FSHIFT_LSB+:5] = m_rw[MDT_ADDR_CFG_FSHIFT][4:0];
@@ -538,7 +658,13 @@ module tb_reg;
         32'h3F,
         32'h40,
         32'h7,
-        32'h80
+        32'h80,
+        32'd63,
+        32'd64,
+        32'd184,
+        32'd185,
+        32'hFFF,
+        32'h1000
     };
     if (r < 6) return edges[$urandom_range(0, edges.size()-1)];
     if (r < 8) return $urandom_range(0, 300);
@@ -794,6 +920,7 @@ module tb_reg;
     wr(MDT_ADDR_CMD, 32'h8);
     wr(MDT_ADDR_CMD, 32'h4);
     wr(MDT_ADDR_CMD, 32'h3);
+    wait_scan();
     wr(MDT_ADDR_CMD, 32'h5);
     wr(MDT_ADDR_CMD, 32'hA);
     idle(2);
@@ -806,6 +933,29 @@ module tb_reg;
       if (m_kind(12'(a)) == K_RW) wr(12'(a), pick_value(12'(a)));
       idle(1);
       check_cfg();
+    end
+  endtask
+
+  // Reads of the committed half as a template job does them, after the scan
+  task automatic wait_scan();
+    while (reg_tpl_scan) @(negedge clk);
+  endtask
+
+  task automatic read_committed(input int count);
+    for (int i = 0; i < count; i++) begin
+      int addr = (count == 256) ? i : $urandom_range(0, 255);
+      @(negedge clk);
+      sch_tpl_rd_en   = 1'b1;
+      sch_tpl_rd_addr = 8'(addr);
+      @(negedge clk);
+      sch_tpl_rd_en = 1'b0;
+      if (reg_tpl_rd_data !== m_tpl_buf[m_tpl_commit][addr])
+        fail($sformatf(
+             "committed sample %0d: 0x%0h, expected 0x%0h",
+             addr,
+             reg_tpl_rd_data,
+             m_tpl_buf[m_tpl_commit][addr]
+             ));
     end
   endtask
 
@@ -824,41 +974,25 @@ module tb_reg;
     if (n_load != 1 || reg_tpl_valid !== 1'b1) fail("LOAD_TPL did not commit");
     rd_check(MDT_ADDR_STATUS);
     rd_check(MDT_ADDR_TPL_INDEX);
-    // Committed reads while the staging buffer is rewritten
+    wait_scan();
+    // Committed reads of a template job while the staging half is rewritten
+    @(negedge clk);
+    sch_tpl_job = 1'b1;
     fork
-      begin
-        for (int i = 0; i < 600; i++) begin
-          int addr = $urandom_range(0, 255);
-          @(negedge clk);
-          sch_tpl_rd_en   = ($urandom_range(0, 3) != 0);
-          sch_tpl_rd_addr = 8'(addr);
-          if (sch_tpl_rd_en) begin
-            @(negedge clk);
-            sch_tpl_rd_en = 1'b0;
-            if (reg_tpl_rd_data !== m_tpl_buf[m_tpl_commit][addr])
-              fail($sformatf(
-                   "committed sample %0d: 0x%0h, expected 0x%0h",
-                   addr,
-                   reg_tpl_rd_data,
-                   m_tpl_buf[m_tpl_commit][addr]
-                   ));
-          end
-        end
-      end
+      read_committed(600);
       begin
         wr(MDT_ADDR_TPL_INDEX, 32'd200);
         for (int i = 0; i < 256; i++) wr(MDT_ADDR_TPL_DATA, {16'd0, 16'($urandom)});
       end
     join
     // LOAD_TPL during a template job is refused and changes nothing
-    @(negedge clk);
-    sch_tpl_job = 1'b1;
     wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
     wr(MDT_ADDR_CMD, (32'h1 << MDT_CMD_LOAD_TPL) | 32'h1);
     idle(2);
     if (n_load != 1 || n_run != 0) fail("LOAD_TPL taken during a template job");
     rd_check(MDT_ADDR_STATUS);
     rd_check(MDT_ADDR_TPL_INDEX);
+    read_committed(256);
     // The job starts in the access cycle of LOAD_TPL
     @(negedge clk);
     sch_tpl_job = 1'b0;
@@ -876,25 +1010,192 @@ module tb_reg;
     wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
     idle(2);
     if (n_load != 2) fail("second LOAD_TPL not taken");
-    for (int i = 0; i < 256; i++) begin
-      @(negedge clk);
-      sch_tpl_rd_en   = 1'b1;
-      sch_tpl_rd_addr = 8'(i);
-      @(negedge clk);
-      sch_tpl_rd_en = 1'b0;
-      if (reg_tpl_rd_data !== m_tpl_buf[m_tpl_commit][i])
-        fail($sformatf(
-             "sample %0d after swap: 0x%0h, expected 0x%0h",
-             i,
-             reg_tpl_rd_data,
-             m_tpl_buf[m_tpl_commit][i]
-             ));
-    end
+    wait_scan();
+    read_committed(256);
     // Reset clears the valid bit
     do_reset();
     if (reg_tpl_valid !== 1'b0) fail("template valid after reset");
     rd_check(MDT_ADDR_STATUS);
     rd(MDT_ADDR_ID, d);
+  endtask
+
+  // Template statistics after LOAD_TPL, and the scan's own refusals
+  task automatic load_and_scan(input string what, input logic [15:0] samples[256]);
+    logic [31:0] d;
+    int loads = n_load;
+    int checks;
+    wr(MDT_ADDR_TPL_INDEX, 32'd0);
+    for (int i = 0; i < 256; i++) wr(MDT_ADDR_TPL_DATA, {16'd0, samples[i]});
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+    if (!reg_tpl_scan) fail({what, ": scan not running after LOAD_TPL"});
+    rd(MDT_ADDR_STATUS, d);
+    if (!d[MDT_STATUS_TPL_JOB]) fail({what, ": STATUS.TPL_JOB low during the scan"});
+    // Refused during the scan, with another command bit in the same write
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+    wr(MDT_ADDR_CMD, (32'h1 << MDT_CMD_LOAD_TPL) | (32'h1 << MDT_CMD_CLR_STAT));
+    // Staging writes are taken during the scan
+    wr(MDT_ADDR_TPL_DATA, 32'h0000_7FFF);
+    wr(MDT_ADDR_TPL_DATA, 32'hFFFF_8000);
+    rd_check(MDT_ADDR_TPL_INDEX);
+    idle(2);
+    if (n_load != loads + 1 || n_clr != 0) fail({what, ": LOAD_TPL taken during the scan"});
+    checks = n_stats_checks;
+    wait_scan();
+    idle(2);
+    if (n_stats_checks == checks) fail({what, ": statistics never compared"});
+    rd_check(MDT_ADDR_STATUS);
+    if (reg_tpl_tmax !== m_tmax || reg_tpl_tsum !== m_tsum)
+      fail($sformatf(
+           "%s: TMAX %0d TSUM %0d, expected %0d and %0d",
+           what,
+           reg_tpl_tmax,
+           reg_tpl_tsum,
+           m_tmax,
+           m_tsum
+           ));
+    $display("%s: TMAX %0d TSUM %0d", what, reg_tpl_tmax, reg_tpl_tsum);
+    read_committed(256);
+  endtask
+
+  task automatic t_tpl_stats();
+    string names[8] = '{
+        "random",
+        "all zero",
+        "all -32768",
+        "0/1",
+        "small with one -32768",
+        "all 32767",
+        "random, reset in the scan",
+        "after reset"
+    };
+    logic [15:0] samples[256];
+    for (int k = 0; k < 8; k++) begin
+      for (int i = 0; i < 256; i++) begin
+        case (k)
+          1: samples[i] = 16'd0;
+          2: samples[i] = 16'h8000;
+          3: samples[i] = 16'(i % 2);
+          4: samples[i] = 16'($urandom_range(0, 40)) - 16'd20;
+          5: samples[i] = 16'h7FFF;
+          7: ;
+          default: samples[i] = 16'($urandom);
+        endcase
+      end
+      if (k == 4) samples[$urandom_range(0, 255)] = 16'h8000;
+      if (k == 6) begin
+        // A reset in the middle of a scan ends it and clears the valid bit
+        wr(MDT_ADDR_TPL_INDEX, 32'd0);
+        for (int i = 0; i < 256; i++) wr(MDT_ADDR_TPL_DATA, {16'd0, samples[i]});
+        wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+        idle(100);
+        do_reset();
+        if (reg_tpl_scan !== 1'b0 || reg_tpl_valid !== 1'b0) fail("scan or valid bit after reset");
+        rd_check(MDT_ADDR_STATUS);
+      end else begin
+        load_and_scan(names[k], samples);
+      end
+      if (k == 2 && (reg_tpl_tmax !== 16'd32768 || reg_tpl_tsum !== 24'd8388608))
+        fail("full-scale negative template statistics");
+    end
+  endtask
+
+  // Limits of CFG_PK_MIN, CFG_PK_SEP, CFG_TDC_LAT and CFG_SCALE_FWD
+  task automatic try_value(input logic [11:0] a, input logic [31:0] v, input bit legal,
+                           input logic [3:0] s = 4'hF);
+    logic [31:0] d;
+    bit e;
+    logic [31:0] old_value = m_rw[a];
+    apb(1'b1, a, v, s, d, e);
+    if (e == legal) fail($sformatf("write 0x%08h strb %b to 0x%03h: PSLVERR %b", v, s, a, e));
+    rd_check(a);
+    if (!legal && m_rw[a] !== old_value) fail("model changed on an illegal write");
+    check_cfg();
+  endtask
+
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] value;
+    bit legal;
+    logic [3:0] strb;
+  } limit_try_t;
+
+  task automatic t_limits();
+    limit_try_t tries[$] = '{
+        // CFG_PK_MIN: 0 to 255, bits 31:8 zero
+        '{
+            MDT_ADDR_CFG_PK_MIN,
+            32'd0,
+            1'b1,
+            4'hF
+        },
+        '{MDT_ADDR_CFG_PK_MIN, 32'd255, 1'b1, 4'hF},
+        '{MDT_ADDR_CFG_PK_MIN, 32'd1, 1'b1, 4'hF},
+        '{MDT_ADDR_CFG_PK_MIN, 32'd256, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_PK_MIN, 32'h0001_0000, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_PK_MIN, 32'h0100_0000, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_PK_MIN, 32'h8000_0000, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_PK_MIN, 32'hFFFF_FFFF, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_PK_MIN, 32'hFFFF_FF7F, 1'b1, 4'b0001},
+        '{MDT_ADDR_CFG_PK_MIN, 32'h0000_0100, 1'b0, 4'b0010},
+        '{MDT_ADDR_CFG_PK_MIN, 32'hFFFF_FFFF, 1'b0, 4'b1000},
+        '{MDT_ADDR_CFG_PK_MIN, 32'h0000_0000, 1'b1, 4'b0000},
+        // CFG_PK_SEP: 1 to 63
+        '{
+            MDT_ADDR_CFG_PK_SEP,
+            32'd63,
+            1'b1,
+            4'hF
+        },
+        '{MDT_ADDR_CFG_PK_SEP, 32'd64, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_PK_SEP, 32'd255, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_PK_SEP, 32'd0, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_PK_SEP, 32'd1, 1'b1, 4'hF},
+        '{MDT_ADDR_CFG_PK_SEP, 32'h0000_013F, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_PK_SEP, 32'hFFFF_FF40, 1'b0, 4'b0001},
+        // CFG_TDC_LAT: 0 to 184
+        '{
+            MDT_ADDR_CFG_TDC_LAT,
+            32'd184,
+            1'b1,
+            4'hF
+        },
+        '{MDT_ADDR_CFG_TDC_LAT, 32'd185, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_TDC_LAT, 32'd255, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_TDC_LAT, 32'd0, 1'b1, 4'hF},
+        '{MDT_ADDR_CFG_TDC_LAT, 32'h0000_0110, 1'b0, 4'hF},
+        // CFG_SCALE_FWD: mask and AUTO, bits 31:12 zero
+        '{
+            MDT_ADDR_CFG_SFWD,
+            32'h000,
+            1'b1,
+            4'hF
+        },
+        '{MDT_ADDR_CFG_SFWD, 32'h7FF, 1'b1, 4'hF},
+        '{MDT_ADDR_CFG_SFWD, 32'hFFF, 1'b1, 4'hF},
+        '{MDT_ADDR_CFG_SFWD, 32'h1000, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_SFWD, 32'h0000_0800, 1'b1, 4'b0010},
+        '{MDT_ADDR_CFG_SFWD, 32'h0000_1234, 1'b0, 4'b0010},
+        '{MDT_ADDR_CFG_SFWD, 32'h0000_0235, 1'b1, 4'b0011},
+        '{MDT_ADDR_CFG_SINV, 32'hFFF, 1'b0, 4'hF},
+        '{MDT_ADDR_CFG_SINV, 32'h7FF, 1'b1, 4'hF}
+    };
+    limit_try_t t;
+    // Reset values, AUTO set in CFG_SCALE_FWD
+    rd_check(MDT_ADDR_CFG_PK_MIN);
+    rd_check(MDT_ADDR_CFG_SFWD);
+    if (reg_cfg[MDT_CFG_PKMIN_LSB+:8] !== 8'd3) fail("CFG_PK_MIN reset value");
+    if (reg_cfg[MDT_CFG_AUTO] !== 1'b1) fail("AUTO reset value");
+    if (m_rw[MDT_ADDR_CFG_SFWD] !== 32'hDFF) fail("CFG_SCALE_FWD reset value");
+    // Random CFG_PK_MIN values, half of them legal
+    for (int i = 0; i < 400; i++) begin
+      t.addr  = MDT_ADDR_CFG_PK_MIN;
+      t.value = (i % 2 == 0) ? $urandom : $urandom_range(0, 255);
+      t.legal = (t.value <= 255);
+      t.strb  = 4'hF;
+      tries.push_back(t);
+    end
+    foreach (tries[i]) try_value(tries[i].addr, tries[i].value, tries[i].legal, tries[i].strb);
+    check_all();
   endtask
 
   task automatic t_ring();
@@ -1072,6 +1373,7 @@ module tb_reg;
         MDT_ADDR_CFG_FSHIFT,
         MDT_ADDR_CFG_PK_K,
         MDT_ADDR_CFG_PK_SEP,
+        MDT_ADDR_CFG_PK_MIN,
         MDT_ADDR_FIR_COEF,
         MDT_ADDR_FIR_COEF + 60,
         MDT_ADDR_RING_BASE,
@@ -1121,12 +1423,18 @@ module tb_reg;
         MDT_RST_LAT,
         MDT_RST_CHEN,
         MDT_RST_SEED,
-        MDT_RST_SFWD,
+        MDT_RST_SFWD | (MDT_RST_AUTO << MDT_SFWD_AUTO_BIT),
         MDT_RST_SINV,
         MDT_RST_XSHIFT,
         MDT_RST_FSHIFT,
         MDT_RST_PKK,
         MDT_RST_PKSEP,
+        MDT_RST_PKMIN,
+        1 << MDT_SFWD_AUTO_BIT,
+        (1 << MDT_SCALE_W) - 1,
+        MDT_PKSEP_MAX,
+        (1 << MDT_PKMIN_W) - 1,
+        LAT_MAX,
         MDT_RST_RING_SIZE,
         MDT_PERIOD_MIN,
         MDT_REC_TYPE_ECHO,
@@ -1146,7 +1454,7 @@ module tb_reg;
         1 << MDT_FFLAG_BUF
     };
     logic [127:0] rec;
-    int lsb[14] = '{
+    int lsb[15] = '{
         MDT_REC_TYPE_LSB,
         MDT_REC_CHAN_LSB,
         MDT_REC_INDEX_LSB,
@@ -1160,9 +1468,10 @@ module tb_reg;
         MDT_FREC_FRAME_LSB,
         MDT_FREC_DROP_LSB,
         MDT_FREC_STALL_LSB,
-        MDT_FREC_SAT_LSB
+        MDT_FREC_SAT_LSB,
+        MDT_REC_GAIN_LSB
     };
-    int width[14] = '{4, 4, 2, 8, 16, 16, 19, 18, 8, 7, 16, 16, 16, 16};
+    int width[15] = '{4, 4, 2, 8, 16, 16, 19, 18, 8, 7, 16, 16, 16, 16, MDT_GAIN_W};
     if (mdt_header_count() != hdr_expect.size())
       fail($sformatf(
            "header table has %0d values, expected %0d", mdt_header_count(), hdr_expect.size()));
@@ -1179,9 +1488,13 @@ module tb_reg;
     end
     for (int n = 0; n < 200; n++) begin
       rec = {$urandom, $urandom, $urandom, $urandom};
-      for (int f = 0; f < 14; f++) begin
+      for (int f = 0; f < 15; f++) begin
         logic [31:0] field = 32'((rec >> lsb[f]) & ((128'd1 << width[f]) - 1));
-        int expect_value = (f == 7) ? int'($signed(field[17:0])) : int'(field);
+        int expect_value = (f == 7) ? int'($signed(
+            field[17:0]
+        )) : (f == 14) ? int'($signed(
+            field[7:0]
+        )) : int'(field);
         int got = mdt_header_decode(rec[63:0], rec[127:64], f);
         if (got != expect_value)
           fail($sformatf("header field %0d decodes 0x%0h, expected 0x%0h", f, got, expect_value));
@@ -1198,7 +1511,7 @@ module tb_reg;
     void'($urandom(32'h5EED_0000 + test.len()));
     m_reset();
     m_tpl_commit = 0;
-    for (int b = 0; b < 2; b++) for (int i = 0; i < 256; i++) m_tpl_buf[b][i] = 'x;
+    for (int b = 0; b < 2; b++) for (int i = 0; i < 256; i++) m_tpl_written[b][i] = 1'b0;
     repeat (3) begin
       @(posedge clk);
       #1;
@@ -1215,6 +1528,8 @@ module tb_reg;
       "stat": t_stat();
       "cmd": t_cmd();
       "tpl": t_tpl();
+      "tpl_stats": t_tpl_stats();
+      "limits": t_limits();
       "ring": t_ring();
       "reset_mid": t_reset_mid();
       "random": t_random();

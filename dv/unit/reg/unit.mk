@@ -11,4 +11,5 @@ reg_DEPS  := sw/mdt_regs.h
 reg_FLAGS := --timescale 1ns/1ps -CFLAGS -I$(CURDIR)/sw
 
 TESTS += reg.reset_values reg.access reg.legal reg.pstrb reg.w1c reg.stat \
-         reg.cmd reg.tpl reg.ring reg.reset_mid reg.random reg.header
+         reg.cmd reg.tpl reg.tpl_stats reg.limits reg.ring reg.reset_mid reg.random \
+         reg.header

@@ -14,6 +14,7 @@ module tb_sch;
   localparam int ADMIT_SLACK = 10;
   localparam int PREP_SLACK = 4;
   localparam int DATA_GAP_MAX = 4;
+  localparam int SCAN_CYCLES = 259;
 
   // ==========================================================================
   // Clock, reset, watchdog
@@ -69,6 +70,10 @@ module tb_sch;
   logic tdc_frame_closed;
   logic [15:0] tdc_frame_drops;
   logic [2*NC*MDT_CNT_W-1:0] tdc_early;
+  logic [2*NC*MDT_ACC_W-1:0] tdc_accepted;
+  logic reg_tpl_scan;
+  logic [MDT_TMAX_W-1:0] reg_tpl_tmax;
+  logic [MDT_TSUM_W-1:0] reg_tpl_tsum;
   logic [NL-1:0] pk_rec_valid;
   logic [NL-1:0] pk_rec_last;
 
@@ -88,6 +93,7 @@ module tb_sch;
   wire [NL*MDT_PIL_W-1:0] sch_lane_data;
   wire [NL*MDT_SB_W-1:0] sch_lane_sb;
   wire [NL*MDT_CNT_W-1:0] sch_lane_early;
+  wire [NL*MDT_JINFO_W-1:0] sch_lane_info;
   wire sch_wr_frame_valid;
   wire [MDT_REC_W-1:0] sch_wr_frame;
   wire sch_running;
@@ -123,6 +129,10 @@ module tb_sch;
       .tdc_frame_closed  (tdc_frame_closed),
       .tdc_frame_drops   (tdc_frame_drops),
       .tdc_early         (tdc_early),
+      .tdc_accepted      (tdc_accepted),
+      .reg_tpl_scan      (reg_tpl_scan),
+      .reg_tpl_tmax      (reg_tpl_tmax),
+      .reg_tpl_tsum      (reg_tpl_tsum),
       .pk_rec_valid      (pk_rec_valid),
       .pk_rec_last       (pk_rec_last),
       .sch_acq_snap      (sch_acq_snap),
@@ -141,6 +151,7 @@ module tb_sch;
       .sch_lane_data     (sch_lane_data),
       .sch_lane_sb       (sch_lane_sb),
       .sch_lane_early    (sch_lane_early),
+      .sch_lane_info     (sch_lane_info),
       .sch_wr_frame_valid(sch_wr_frame_valid),
       .sch_wr_frame      (sch_wr_frame),
       .sch_running       (sch_running),
@@ -205,6 +216,12 @@ module tb_sch;
   task automatic set_sfwd(input logic [10:0] sfwd);
     set_field(MDT_CFG_SFWD_LSB, 11, sfwd);
   endtask
+  task automatic set_auto(input bit auto_scale);
+    reg_cfg[MDT_CFG_AUTO] = auto_scale;
+  endtask
+  function automatic bit cfg_auto(input cfg_t cfg);
+    return cfg[MDT_CFG_AUTO];
+  endfunction
   task automatic set_coef(input int tap, input logic [11:0] coef);
     set_field(MDT_CFG_COEF_LSB + 12 * tap, 12, coef);
   endtask
@@ -224,19 +241,53 @@ module tb_sch;
     end
   end
 
-  // Stage a new template and commit it, refused while a job reads it
-  task automatic load_template(input int seed);
+  // Statistics scan of the register block: the flag is high from the cycle
+  // of the load for SCAN_CYCLES, and TMAX and TSUM are garbage until it ends
+  int tpl_scan_left;
+  logic [15:0] tpl_tmax_m;
+  logic [23:0] tpl_tsum_m;
+
+  assign reg_tpl_scan = (tpl_scan_left != 0);
+
+  always @(posedge clk) begin
+    if (tpl_scan_left > 1) begin
+      tpl_scan_left <= tpl_scan_left - 1;
+      reg_tpl_tmax  <= 16'($urandom);
+      reg_tpl_tsum  <= 24'($urandom);
+    end else if (tpl_scan_left == 1) begin
+      tpl_scan_left <= 0;
+      reg_tpl_tmax  <= tpl_tmax_m;
+      reg_tpl_tsum  <= tpl_tsum_m;
+    end
+  end
+
+  // Stage a new template and commit it, refused while a job or the scan
+  // reads the committed buffer
+  task automatic load_template(input int seed, input int kind = 0);
     int s = seed;
     for (int i = 0; i < 256; i++) begin
       s = s * 1103515245 + 12345;
-      tpl_mem[~tpl_commit][i] = s[30:15];
+      case (kind)
+        1: tpl_mem[~tpl_commit][i] = 16'h8000;
+        2: tpl_mem[~tpl_commit][i] = 16'd0;
+        default: tpl_mem[~tpl_commit][i] = s[30:15];
+      endcase
     end
     @(negedge clk);
-    if (sch_tpl_job) begin
+    if (sch_tpl_job || reg_tpl_scan) begin
       tpl_loads_refused++;
       return;
     end
-    reg_tpl_load = 1'b1;
+    tpl_tmax_m = '0;
+    tpl_tsum_m = '0;
+    for (int i = 0; i < 256; i++) begin
+      int v = int'($signed(tpl_mem[~tpl_commit][i]));
+      if (v < 0) v = -v;
+      if (v > int'(tpl_tmax_m)) tpl_tmax_m = 16'(v);
+      tpl_tsum_m = tpl_tsum_m + 24'(v);
+    end
+    reg_tpl_load  = 1'b1;
+    tpl_scan_left = SCAN_CYCLES;
     @(posedge clk);
     #1;
     reg_tpl_load  = 1'b0;
@@ -310,6 +361,7 @@ module tb_sch;
   int m_frame_no;
   bit m_stale;
   logic [1:0] m_tpl_size;
+  bit m_tpl_auto;
   logic [10:0] m_tpl_sfwd;
   int m_pending_frame;
   longint m_pending_since;
@@ -329,6 +381,10 @@ module tb_sch;
   int count_no_template;
   int count_flush[NL];
   int count_data_jobs[NL];
+  int count_info_data;
+  int count_info_tpl;
+  int count_info_flush;
+  int count_info_big;
   int count_stalled_frames;
   int count_admit_checks;
   int count_tmo_frames;
@@ -352,11 +408,27 @@ module tb_sch;
   int timeout_per_mille = 0;
   longint drain_at[2];
   logic [MDT_CNT_W-1:0] early_m[2][NC];
+  logic [MDT_ACC_W-1:0] accepted_m[2][NC];
 
   always_comb begin
     for (int b = 0; b < 2; b++)
-    for (int c = 0; c < NC; c++) tdc_early[(b*NC+c)*MDT_CNT_W+:MDT_CNT_W] = early_m[b][c];
+    for (int c = 0; c < NC; c++) begin
+      tdc_early[(b*NC+c)*MDT_CNT_W+:MDT_CNT_W] = early_m[b][c];
+      tdc_accepted[(b*NC+c)*MDT_ACC_W+:MDT_ACC_W] = accepted_m[b][c];
+    end
   end
+
+  // Accepted counts of a closed frame, the saturated value among them
+  function automatic logic [MDT_ACC_W-1:0] pick_accepted();
+    case ($urandom_range(
+        0, 7
+    ))
+      0: return {MDT_ACC_W{1'b1}};
+      1: return '0;
+      2: return MDT_ACC_W'($urandom_range(0, 4095));
+      default: return MDT_ACC_W'($urandom);
+    endcase
+  endfunction
 
   task automatic models_reset();
     seq_frame_start = 0;
@@ -374,7 +446,11 @@ module tb_sch;
     seq_done_at = -1;
     drain_at[0] = -1;
     drain_at[1] = -1;
-    for (int b = 0; b < 2; b++) for (int c = 0; c < NC; c++) early_m[b][c] = 0;
+    for (int b = 0; b < 2; b++)
+      for (int c = 0; c < NC; c++) begin
+        early_m[b][c] = 0;
+        accepted_m[b][c] = 0;
+      end
     frames.delete();
     for (int l = 0; l < NL; l++) begin
       expect_q[l].delete();
@@ -388,6 +464,7 @@ module tb_sch;
     m_frame_no = 0;
     m_stale = 1;
     m_tpl_size = 0;
+    m_tpl_auto = 0;
     m_tpl_sfwd = 0;
     m_pending_frame = -1;
     m_prep_ready_since = -1;
@@ -430,7 +507,10 @@ module tb_sch;
           seq_stall_cycles    <= (seq_stall_count > 65535) ? 16'hFFFF : seq_stall_count[15:0];
           if (seq_stall_count > 0) count_stalled_frames++;
           seq_stall_count <= 0;
-          for (int c = 0; c < NC; c++) early_m[sch_seq_buf][c] <= '0;
+          for (int c = 0; c < NC; c++) begin
+            early_m[sch_seq_buf][c] <= '0;
+            accepted_m[sch_seq_buf][c] <= '0;
+          end
           drain_at[sch_seq_buf] <= -1;
           hst_drained[sch_seq_buf] <= 1'b0;
           if (cfg_shots(sch_acq_snap[MDT_CFG_W-1:0]) == 1) begin
@@ -475,8 +555,10 @@ module tb_sch;
         if (f >= 0) begin
           frames[f].drops  = drops;
           frames[f].closed = 1;
-          for (int c = 0; c < NC; c++)
-          early_m[seq_buf_m][c] <= cfg_chen(frames[f].cfg) [c] ? 12'($urandom()) : 12'd0;
+          for (int c = 0; c < NC; c++) begin
+            early_m[seq_buf_m][c] <= cfg_chen(frames[f].cfg) [c] ? 12'($urandom()) : 12'd0;
+            accepted_m[seq_buf_m][c] <= cfg_chen(frames[f].cfg) [c] ? pick_accepted() : '0;
+          end
         end
       end
 
@@ -716,12 +798,14 @@ module tb_sch;
     fr.cfg = sel;
     fr.notpl = coded && !tpl_valid_d;
     fr.tpl = coded && tpl_valid_d &&
-        (m_stale || cfg_size(sel) != m_tpl_size || cfg_sfwd(sel) != m_tpl_sfwd);
+        (m_stale || cfg_size(sel) != m_tpl_size || cfg_auto(sel) != m_tpl_auto ||
+         (!cfg_auto(sel) && cfg_sfwd(sel) != m_tpl_sfwd));
     expect_slot = {16'(m_frame_no), fr.notpl, sel};
     if (slot !== expect_slot)
       fail($sformatf("snapshot of frame %0d differs from the model", m_frame_no));
     if (fr.tpl) begin
       m_tpl_size = cfg_size(sel);
+      m_tpl_auto = cfg_auto(sel);
       m_tpl_sfwd = cfg_sfwd(sel);
       if (!load_d) m_stale = 0;
     end
@@ -806,6 +890,28 @@ module tb_sch;
       if (sch_lane_early[l*MDT_CNT_W+:MDT_CNT_W] !== early_m[job.buffer][job.chan])
         fail($sformatf("lane %0d: early count of channel %0d wrong", l, job.chan));
       count_data_jobs[l]++;
+    end
+    if (idx == 0) begin
+      logic [MDT_JINFO_W-1:0] info = sch_lane_info[l*MDT_JINFO_W+:MDT_JINFO_W];
+      logic [MDT_JINFO_W-1:0] expect_info = '0;
+      case (job.kind)
+        MDT_JOB_DATA: begin
+          expect_info[MDT_JINFO_ACC_LSB+:MDT_ACC_W] = accepted_m[job.buffer][job.chan];
+          count_info_data++;
+          if (accepted_m[job.buffer][job.chan] == {MDT_ACC_W{1'b1}}) count_info_big++;
+        end
+        MDT_JOB_TPL: begin
+          expect_info[MDT_JINFO_TMAX_LSB+:MDT_TMAX_W] = tpl_tmax_m;
+          expect_info[MDT_JINFO_TSUM_LSB+:MDT_TSUM_W] = tpl_tsum_m;
+          if (reg_tpl_scan) fail($sformatf("lane %0d: template job during the scan", l));
+          count_info_tpl++;
+        end
+        default: count_info_flush++;
+      endcase
+      if (info !== expect_info)
+        fail($sformatf(
+             "lane %0d: job information %h, expected %h (job %0d)", l, info, expect_info, job.kind
+             ));
     end
     if (job.kind == MDT_JOB_FLUSH && idx == 0) count_flush[l]++;
     if (job.kind == MDT_JOB_TPL && idx == 0 && l == 0) count_tpl_jobs++;
@@ -1009,6 +1115,7 @@ module tb_sch;
     reg_run = 0;
     reg_stop = 0;
     reg_tpl_load = 0;
+    tpl_scan_left = 0;
     models_reset();
     for (int l = 0; l < NL; l++) begin
       rd_mode[l] = 0;
@@ -1106,6 +1213,7 @@ module tb_sch;
     set_field(MDT_CFG_FSHIFT_LSB, 5, 8);
     set_field(MDT_CFG_PKK_LSB, 8, 8'h50);
     set_field(MDT_CFG_PKSEP_LSB, 8, 4);
+    set_field(MDT_CFG_PKMIN_LSB, 8, 3);
     for (int j = 0; j < MDT_TAPS; j++) set_coef(j, 12'(j * 37));
     reg_cfg_lock = 0;
   endtask
@@ -1236,6 +1344,70 @@ module tb_sch;
       end
     join
     tpl_step("CODED after a load during acquisition", 1, 0);
+    // AUTO and the forward mask
+    set_auto(1);
+    tpl_step("CODED, AUTO set", 1, 0);
+    tpl_step("CODED, AUTO set again", 0, 0);
+    set_sfwd(11'h0A3);
+    tpl_step("CODED, AUTO set, new mask", 0, 0);
+    set_size(1024);
+    tpl_step("CODED, AUTO set, new N", 1, 0);
+    set_auto(0);
+    tpl_step("CODED, AUTO cleared", 1, 0);
+    set_sfwd(11'h7FF);
+    tpl_step("CODED, AUTO clear, new mask", 1, 0);
+    tpl_step("CODED, AUTO clear, same mask", 0, 0);
+    set_auto(1);
+    set_sfwd(11'h000);
+    tpl_step("CODED, AUTO set with another mask", 1, 0);
+    set_auto(0);
+    set_sfwd(11'h7FF);
+    tpl_step("CODED, AUTO cleared, mask as before AUTO", 1, 0);
+    set_field(MDT_CFG_PKMIN_LSB, 8, 200);
+    set_field(MDT_CFG_PKSEP_LSB, 8, 63);
+    tpl_step("CODED, other peak settings", 0, 0);
+    if (count_info_tpl == 0 || count_info_data == 0 || count_info_flush == 0)
+      fail("job information not checked for every job type");
+  endtask
+
+  // Template jobs held behind the statistics scan
+  task automatic test_tpl_scan();
+    int jobs;
+    default_config();
+    set_chen(16'h0303);
+    set_shots(1);
+    set_period(40);
+    set_mode(3'b001);
+    for (int k = 0; k < 3; k++) begin
+      load_template(90 + k, k);
+      // The frame is prepared at once, so its job waits for the scan
+      jobs = count_tpl_jobs;
+      pulse_run();
+      while (count_tpl_jobs == jobs) begin
+        @(posedge clk);
+        if (sch_tpl_job && reg_tpl_scan) fail("template job during the scan");
+      end
+      if (tpl_scan_left != 0) fail("template job before the scan ended");
+      pulse_stop();
+      wait_idle();
+    end
+    // Loads refused while a job reads the template, then taken after it
+    set_size(2048);
+    pulse_run();
+    while (!sch_tpl_job) @(posedge clk);
+    jobs = tpl_loads_refused;
+    load_template(95);
+    if (tpl_loads_refused != jobs + 1) fail("load during a template job not refused");
+    while (sch_tpl_job) @(posedge clk);
+    load_template(96, 1);
+    load_template(97);
+    if (tpl_loads_refused != jobs + 2) fail("load during the scan not refused");
+    wait_frames(3);
+    pulse_stop();
+    wait_idle();
+    if (count_info_tpl < 4) fail("too few template jobs with information");
+    $display("tpl_scan: %0d template jobs, %0d data jobs with accepted counts", count_info_tpl,
+             count_info_data);
   endtask
 
   // Short CODED frames whose own template job is the backlog
@@ -1461,6 +1633,7 @@ module tb_sch;
     timeout_per_mille = 2;
     close_delay_max = 150;
     done_delay_max = 400;
+    set_mode(3'b001);
     load_template(77);
     pulse_run();
     for (int i = 0; i < 24; i++) begin
@@ -1474,7 +1647,11 @@ module tb_sch;
         2: set_chen(16'($urandom()) | 16'h0010);
         3: set_shots($urandom_range(1, 30));
         4: set_period($urandom_range(32, 400));
-        5: set_sfwd(11'($urandom()));
+        5: begin
+          set_sfwd(11'($urandom()));
+          set_auto($urandom_range(0, 1));
+          set_field(MDT_CFG_PKMIN_LSB, 8, $urandom_range(0, 255));
+        end
         6: load_template(i);
         7: reg_cfg_lock = ~reg_cfg_lock;
         8: begin
@@ -1489,6 +1666,8 @@ module tb_sch;
     pulse_stop();
     wait_idle();
     if (count_records < 10) fail("random run completed too few frames");
+    if (count_info_big == 0) fail("no data job carried a saturated accepted count");
+    if (count_tpl_jobs == 0) fail("random run had no template job");
   endtask
 
   // ==========================================================================
@@ -1502,6 +1681,13 @@ module tb_sch;
     reg_tpl_load = 0;
     reg_tpl_valid = 0;
     reg_tpl_rd_data = '0;
+    tpl_scan_left = 0;
+    reg_tpl_tmax = '0;
+    reg_tpl_tsum = '0;
+    count_info_data = 0;
+    count_info_tpl = 0;
+    count_info_flush = 0;
+    count_info_big = 0;
     tpl_commit = 0;
     tpl_loads_refused = 0;
     snap_d = '0;
@@ -1525,6 +1711,7 @@ module tb_sch;
       "pingpong":     test_pingpong();
       "lock":         test_lock();
       "tpl_rules":    test_tpl_rules();
+      "tpl_scan":     test_tpl_scan();
       "short_coded":  test_short_coded();
       "backlog":      test_backlog();
       "stop_mid":     test_stop_mid();

@@ -44,6 +44,7 @@ module tb_mdt_tdc;
   wire [NC-1:0] tdc_drop;
   wire [NC*MDT_RATE_W-1:0] tdc_rate;
   wire [2*NC*MDT_CNT_W-1:0] tdc_early;
+  wire [2*NC*MDT_ACC_W-1:0] tdc_accepted;
 
   mdt_tdc #(
       .NUM_CHANNELS(NC)
@@ -68,7 +69,8 @@ module tb_mdt_tdc;
       .tdc_frame_drops (tdc_frame_drops),
       .tdc_drop        (tdc_drop),
       .tdc_rate        (tdc_rate),
-      .tdc_early       (tdc_early)
+      .tdc_early       (tdc_early),
+      .tdc_accepted    (tdc_accepted)
   );
 
   function automatic logic [MDT_SNAP_W-1:0] snap_of(mdt_cfg_t cfg);
@@ -180,6 +182,11 @@ module tb_mdt_tdc;
   // counts
   int m_acc[int][NC], m_drp[int][NC], m_oog[int][NC];
   int m_early[2][NC];
+  // accepted events per buffer, compared every cycle
+  localparam int ACC_MAX = (1 << MDT_ACC_W) - 1;
+  int m_accb[2][NC];
+  int acc_skip;
+  int n_acc_checks, n_acc_nonzero;
   logic [MDT_RATE_W-1:0] m_rate[NC];
   bit m_rate_known;
   // statistics of the run
@@ -206,7 +213,10 @@ module tb_mdt_tdc;
       m_rate[c] = '0;
       m_early[0][c] = 0;
       m_early[1][c] = 0;
+      m_accb[0][c] = 0;
+      m_accb[1][c] = 0;
     end
+    acc_skip = 0;
     exp_drop = '0;
     m_rate_known = 1;
   endtask
@@ -278,6 +288,19 @@ module tb_mdt_tdc;
         for (int c = 0; c < NC; c++)
         expect_eq($sformatf("tdc_rate[%0d]", c), tdc_rate[c*48+:48], m_rate[c]);
 
+      // accepted counts hold the pushes up to the previous cycle
+      if (acc_skip > 0) begin
+        acc_skip--;
+      end else begin
+        for (int b = 0; b < 2; b++)
+        for (int c = 0; c < NC; c++) begin
+          expect_eq($sformatf("tdc_accepted[%0d][%0d]", b, c),
+                    tdc_accepted[(b*NC+c)*MDT_ACC_W+:MDT_ACC_W], m_accb[b][c]);
+          n_acc_checks++;
+          if (m_accb[b][c] != 0) n_acc_nonzero++;
+        end
+      end
+
       // FIFO: occupancy at the start of the cycle decides a drop
       exp_drop = '0;
       for (int c = 0; c < NC; c++) begin
@@ -297,6 +320,7 @@ module tb_mdt_tdc;
           end else begin
             m_fifo[c].push_back(p.evt);
             m_acc[p.frame][c]++;
+            if (m_accb[p.evt[11]][c] < ACC_MAX) m_accb[p.evt[11]][c]++;
           end
         end
       end
@@ -368,6 +392,7 @@ module tb_mdt_tdc;
           m_frame_of_tag[seq_buf] = m_frame;
           for (int c = 0; c < NC; c++) begin
             m_early[seq_buf][c] = 0;
+            m_accb[seq_buf][c]  = 0;
             m_acc[m_frame][c]   = 0;
             m_drp[m_frame][c]   = 0;
             m_oog[m_frame][c]   = 0;
@@ -766,6 +791,64 @@ module tb_mdt_tdc;
     if (n_closed != 1) dv_fail("frame after reset did not close");
   endtask
 
+  // Accepted counts near 2^23 - 1: three channels of buffer 1 are preset
+  // through the hierarchy in a quiet part of a frame, because counting there
+  // takes millions of cycles
+  task automatic t_accepted();
+    mdt_cfg_t cfg;
+    int fire_cycle;
+    cfg = make_cfg(3, 0, 0, 0, 6, 300, 16'hFFFF, 16);
+    // A frame on buffer 0 whose counts must stay untouched
+    gen_events = 6;
+    run_frame(make_cfg(1, 1, 10, 0, 3, 300, 16'hFFFF, 16), 0);
+    fire_shot(cfg, 1, 1, 0, 0);
+    step();
+    seq_fire = 1'b0;
+    seq_frame_start = 1'b0;
+    step(150);
+    acc_skip = 3;
+    $assertoff;
+    force dut.g_chan[0].u_chan.g_acc[1].tdc_acc_count = 23'(ACC_MAX - 30);
+    force dut.g_chan[5].u_chan.g_acc[1].tdc_acc_count = 23'(ACC_MAX);
+    force dut.g_chan[15].u_chan.g_acc[1].tdc_acc_count = 23'(ACC_MAX - 250);
+    m_accb[1][0]  = ACC_MAX - 30;
+    m_accb[1][5]  = ACC_MAX;
+    m_accb[1][15] = ACC_MAX - 250;
+    step();
+    release dut.g_chan[0].u_chan.g_acc[1].tdc_acc_count;
+    release dut.g_chan[5].u_chan.g_acc[1].tdc_acc_count;
+    release dut.g_chan[15].u_chan.g_acc[1].tdc_acc_count;
+    step(2);
+    $asserton;
+    step(138);
+    // Five shots of 40 in-gate events on every channel
+    for (int s = 1; s < 6; s++) begin
+      fire_shot(cfg, 1, 0, s == 5, 0);
+      fire_cycle = cyc;
+      for (int i = 0; i < 40; i++)
+      for (int c = 0; c < NC; c++) put_event(fire_cycle + 2 + i, c, 50 * i + c);
+      for (int c = 0; c < NC; c++) put_last(fire_cycle + 60, c);
+      step();
+      seq_fire = 1'b0;
+      step(299);
+    end
+    seq_acq = 1'b0;
+    drain();
+    expect_eq("saturated count of channel 0", tdc_accepted[(NC+0)*MDT_ACC_W+:MDT_ACC_W], ACC_MAX);
+    expect_eq("saturated count of channel 5", tdc_accepted[(NC+5)*MDT_ACC_W+:MDT_ACC_W], ACC_MAX);
+    expect_eq("count of channel 15", tdc_accepted[(NC+15)*MDT_ACC_W+:MDT_ACC_W], m_accb[1][15]);
+    if (m_accb[1][15] >= ACC_MAX || m_accb[1][1] < 100)
+      dv_fail(
+          $sformatf(
+          "preset counts not exercised: channel 15 %0d, channel 1 %0d", m_accb[1][15], m_accb[1][1]
+          ));
+    // The next frame on buffer 1 starts from zero
+    run_frame(make_cfg(0, 0, 10, 1, 2, 200, 16'h0001, 16), 1);
+    drain();
+    if (tdc_accepted[(NC+0)*MDT_ACC_W+:MDT_ACC_W] > 2)
+      dv_fail("count not cleared by the next frame");
+  endtask
+
   task automatic t_random();
     for (int f = 0; f < 16; f++) begin
       mdt_cfg_t cfg;
@@ -822,6 +905,8 @@ module tb_mdt_tdc;
     m_frame_of_tag[1] = -1;
     {n_taken, n_kept, n_drop, n_oog, n_early, n_closed, n_popped} = '0;
     {n_off_disabled, n_off_idle, n_off_sweep, n_off_closed, n_off_used} = '0;
+    n_acc_checks = 0;
+    n_acc_nonzero = 0;
     n_bin_first = 0;
     n_bin_last = 0;
     last_close_cycle = -1;
@@ -853,9 +938,11 @@ module tb_mdt_tdc;
       "rate_latch":   t_rate_latch();
       "reset":        t_reset();
       "random":       t_random();
+      "accepted":     t_accepted();
       default:        dv_fail($sformatf("unknown test %s", test_name));
     endcase
     if (n_closed == 0 || n_popped == 0) dv_fail("no frame closed or no event delivered");
+    if (n_acc_checks == 0 || n_acc_nonzero == 0) dv_fail("accepted counts never compared nonzero");
     $display(
         "tdc %s: taken %0d kept %0d popped %0d dropped %0d out-of-gate %0d early %0d frames %0d",
         test_name, n_taken, n_kept, n_popped, n_drop, n_oog, n_early, n_closed);
