@@ -472,7 +472,9 @@ Offset    Name              Access Reset        Legal values and meaning
 0x02C     CFG_GATE          RW     0            0 to 65,535 TDC LSBs
 0x030     CFG_SHOTS         RW     400          1 to 4,095
 0x034     CFG_PERIOD        RW     1000         32 to 65,535 cycles
-0x038     CFG_TDC_LAT       RW     16           0 to 255 cycles
+0x038     CFG_TDC_LAT       RW     16           0 to 184 cycles, so that every
+                                                gate end lies inside the shot
+                                                timeout (section 5.3)
 0x03C     CFG_CH_EN         RW     0xFFFF       nonzero channel mask
 0x040     CFG_DITHER_SEED   RW     0xACE1       nonzero
 0x044     CFG_SCALE_FWD     RW     0xDFF        bits 10:0 forward mask, bit 11

@@ -113,6 +113,9 @@ module mdt_top (
   wire reg_tpl_load;
   wire reg_tpl_valid;
   wire [MDT_TPL_W-1:0] reg_tpl_rd_data;
+  wire reg_tpl_scan;
+  wire [MDT_TMAX_W-1:0] reg_tpl_tmax;
+  wire [MDT_TSUM_W-1:0] reg_tpl_tsum;
   wire [MDT_SEED_W-1:0] reg_seed;
   wire [31:0] reg_ring_base;
   wire [MDT_RING_W-1:0] reg_ring_size;
@@ -137,6 +140,7 @@ module mdt_top (
   wire [NC-1:0] tdc_drop;
   wire [NC*MDT_RATE_W-1:0] tdc_rate;
   wire [2*NC*MDT_CNT_W-1:0] tdc_early;
+  wire [2*NC*MDT_ACC_W-1:0] tdc_accepted;
 
   wire [NC-1:0] hst_tdc_pop;
   wire hst_sweep_busy;
@@ -163,6 +167,7 @@ module mdt_top (
   wire [NL*MDT_PIL_W-1:0] sch_lane_data;
   wire [NL*MDT_SB_W-1:0] sch_lane_sb;
   wire [NL*MDT_CNT_W-1:0] sch_lane_early;
+  wire [NL*MDT_JINFO_W-1:0] sch_lane_info;
   wire sch_wr_frame_valid;
   wire [MDT_REC_W-1:0] sch_wr_frame;
   wire sch_running;
@@ -216,6 +221,9 @@ module mdt_top (
       .reg_tpl_load    (reg_tpl_load),
       .reg_tpl_valid   (reg_tpl_valid),
       .reg_tpl_rd_data (reg_tpl_rd_data),
+      .reg_tpl_scan    (reg_tpl_scan),
+      .reg_tpl_tmax    (reg_tpl_tmax),
+      .reg_tpl_tsum    (reg_tpl_tsum),
       .reg_seed        (reg_seed),
       .reg_ring_base   (reg_ring_base),
       .reg_ring_size   (reg_ring_size),
@@ -295,7 +303,8 @@ module mdt_top (
       .tdc_frame_drops (tdc_frame_drops),
       .tdc_drop        (tdc_drop),
       .tdc_rate        (tdc_rate),
-      .tdc_early       (tdc_early)
+      .tdc_early       (tdc_early),
+      .tdc_accepted    (tdc_accepted)
   );
 
   mdt_hst #(
@@ -338,6 +347,9 @@ module mdt_top (
       .reg_tpl_load      (reg_tpl_load),
       .reg_tpl_valid     (reg_tpl_valid),
       .reg_tpl_rd_data   (reg_tpl_rd_data),
+      .reg_tpl_scan      (reg_tpl_scan),
+      .reg_tpl_tmax      (reg_tpl_tmax),
+      .reg_tpl_tsum      (reg_tpl_tsum),
       .hst_sweep_busy    (hst_sweep_busy),
       .hst_drained       (hst_drained),
       .hst_rd_valid      (hst_rd_valid),
@@ -352,6 +364,7 @@ module mdt_top (
       .tdc_frame_closed  (tdc_frame_closed),
       .tdc_frame_drops   (tdc_frame_drops),
       .tdc_early         (tdc_early),
+      .tdc_accepted      (tdc_accepted),
       .pk_rec_valid      (pk_rec_valid),
       .pk_rec_last       (pk_rec_last),
       .sch_acq_snap      (sch_acq_snap),
@@ -370,6 +383,7 @@ module mdt_top (
       .sch_lane_data     (sch_lane_data),
       .sch_lane_sb       (sch_lane_sb),
       .sch_lane_early    (sch_lane_early),
+      .sch_lane_info     (sch_lane_info),
       .sch_wr_frame_valid(sch_wr_frame_valid),
       .sch_wr_frame      (sch_wr_frame),
       .sch_running       (sch_running),
