@@ -267,10 +267,10 @@ has passed ``mdt_xsp``.
    // mdt_xsp (parameter MAX_BINS)
    input  ffw_valid; input [MDT_DATA_W-1:0] ffw_re, ffw_im; input [MDT_SB_W-1:0] ffw_sb;
    input  [2*MDT_SNAP_W-1:0] sch_snap;
-   output xsp_valid; output [MDT_DATA_W-1:0] xsp_re, xsp_im; output [MDT_SB_W-1:0] xsp_sb;
+   output xsp_valid; output [MDT_IDATA_W-1:0] xsp_re, xsp_im; output [MDT_SB_W-1:0] xsp_sb;
 
    // mdt_fiv (parameter MAX_BINS)
-   input  xsp_valid; input [MDT_DATA_W-1:0] xsp_re, xsp_im; input [MDT_SB_W-1:0] xsp_sb;
+   input  xsp_valid; input [MDT_IDATA_W-1:0] xsp_re, xsp_im; input [MDT_SB_W-1:0] xsp_sb;
    input  [2*MDT_SNAP_W-1:0] sch_snap;
    output fiv_valid; output [MDT_DATA_W-1:0] fiv_data; output [MDT_SB_W-1:0] fiv_sb;
 
