@@ -8,10 +8,12 @@ module mdt_fir (
     pil_valid,
     pil_data,
     pil_sb,
+    pil_scale,
     sch_snap,
     fir_valid,
     fir_data,
     fir_sb,
+    fir_scale,
     fir_info_valid,
     fir_info
 );
@@ -27,16 +29,20 @@ module mdt_fir (
   localparam [3:0] LAST_TAP = 4'd15;
   localparam OUT_MAX = (1 << (MDT_DATA_W - 1)) - 1;
   localparam OUT_MIN = -(1 << (MDT_DATA_W - 1));
+  localparam CMAX_W = MDT_TPL_W;
+  localparam SCALE_DEPTH = 2;
 
   input wire clk;
   input wire rst_n;
   input wire pil_valid;
   input wire [MDT_PIL_W-1:0] pil_data;
   input wire [MDT_SB_W-1:0] pil_sb;
+  input wire [MDT_XS_W-1:0] pil_scale;
   input wire [2*MDT_SNAP_W-1:0] sch_snap;
   output reg fir_valid;
   output reg signed [MDT_DATA_W-1:0] fir_data;
   output reg [MDT_SB_W-1:0] fir_sb;
+  output reg [MDT_XS_W-1:0] fir_scale;
   output reg fir_info_valid;
   output reg [MDT_FINFO_W-1:0] fir_info;
 
@@ -350,6 +356,9 @@ module mdt_fir (
   reg [MDT_TLEN_W-1:0] fir_tlen;
   reg signed [MDT_W1_W-1:0] fir_cw1;
   reg [MDT_W2_W-1:0] fir_cw2;
+  reg [CMAX_W-1:0] fir_tcmax_acc;
+  reg [CMAX_W-1:0] fir_tcmax;
+  reg [CMAX_W-1:0] fir_ccmax;
 
   wire signed [MDT_W1_W-1:0] fir_x_ext_w2 = {
     {(MDT_W1_W - MDT_TPL_W) {fir_wt_x_w2[MDT_TPL_W-1]}}, fir_wt_x_w2
@@ -364,6 +373,13 @@ module mdt_fir (
       fir_tlen_here[MDT_TLEN_W-1:0];
   wire [MDT_TLEN_W-1:0] fir_tlen_new = (fir_wt_x_w2 != {MDT_TPL_W{1'b0}}) ? fir_tlen_clip :
       (fir_wt_first_w2 ? {MDT_TLEN_W{1'b0}} : fir_tlen_acc);
+
+  // |x| as unsigned, so -32,768 gives 32,768
+  wire [CMAX_W-1:0] fir_abs_w2 = fir_wt_x_w2[MDT_TPL_W-1] ? -fir_wt_x_w2 : fir_wt_x_w2;
+  wire [CMAX_W-1:0] fir_tcmax_base = fir_wt_first_w2 ? {CMAX_W{1'b0}} : fir_tcmax_acc;
+  wire [CMAX_W-1:0] fir_ccmax_base = fir_wt_first_w2 ? {CMAX_W{1'b0}} : fir_ccmax;
+  wire [CMAX_W-1:0] fir_tcmax_new = (fir_abs_w2 > fir_tcmax_base) ? fir_abs_w2 : fir_tcmax_base;
+  wire [CMAX_W-1:0] fir_ccmax_new = (fir_abs_w2 > fir_ccmax_base) ? fir_abs_w2 : fir_ccmax_base;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,6 +409,21 @@ module mdt_fir (
     end
   end
 
+  // largest absolute weight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fir_tcmax_acc <= {CMAX_W{1'b0}};
+      fir_tcmax     <= {CMAX_W{1'b0}};
+      fir_ccmax     <= {CMAX_W{1'b0}};
+    end else begin
+      if (fir_wt_tpl_w2) begin
+        fir_tcmax_acc <= fir_tcmax_new;
+        if (fir_wt_last_w2) fir_tcmax <= fir_tcmax_new;
+      end
+      if (fir_wt_coef_w2) fir_ccmax <= fir_ccmax_new;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Weights with the first output of a data job
   // --------------------------------------------------------------------------
@@ -410,12 +441,44 @@ module mdt_fir (
         fir_info[MDT_FINFO_W1_LSB+:MDT_W1_W]    <= fir_tw1;
         fir_info[MDT_FINFO_W2_LSB+:MDT_W2_W]    <= fir_tw2;
         fir_info[MDT_FINFO_LEN_LSB+:MDT_TLEN_W] <= fir_tlen;
+        fir_info[MDT_FINFO_CMAX_LSB+:CMAX_W]    <= fir_tcmax;
       end else begin
         fir_info[MDT_FINFO_W1_LSB+:MDT_W1_W]    <= fir_cw1;
         fir_info[MDT_FINFO_W2_LSB+:MDT_W2_W]    <= fir_cw2;
         fir_info[MDT_FINFO_LEN_LSB+:MDT_TLEN_W] <= MDT_TAPS[MDT_TLEN_W-1:0];
+        fir_info[MDT_FINFO_CMAX_LSB+:CMAX_W]    <= fir_ccmax;
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scaling bounds, from the first input to the first output of a job
+  // --------------------------------------------------------------------------
+  // An output waits for 15 later samples, so the next job's bounds can
+  // arrive before this job's first output leaves. Every lane job is longer
+  // than the window, so two entries are enough.
+  wire fir_scale_push = pil_valid && pil_sb[MDT_SB_FIRST];
+  wire fir_scale_pop = fir_valid_s8 && fir_job_first_s8;
+  wire [MDT_XS_W-1:0] fir_scale_head;
+
+  mdt_fifo #(
+      .WIDTH(MDT_XS_W),
+      .DEPTH(SCALE_DEPTH)
+  ) u_scale_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (fir_scale_push),
+      .fifo_wdata(pil_scale),
+      .fifo_pop  (fir_scale_pop),
+      .fifo_rdata(fir_scale_head),
+      .fifo_empty(),
+      .fifo_full (),
+      .fifo_count()
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fir_scale <= {MDT_XS_W{1'b0}};
+    else if (fir_scale_pop) fir_scale <= fir_scale_head;
   end
 
 endmodule

@@ -9,10 +9,12 @@ module mdt_pil (
     lane_data,
     lane_sb,
     lane_early,
+    lane_info,
     sch_snap,
     pil_valid,
     pil_data,
     pil_sb,
+    pil_scale,
     pil_info_valid,
     pil_info
 );
@@ -37,6 +39,20 @@ module mdt_pil (
   localparam OUT_SHIFT = 18;
   localparam OUT_MAX = 16'hFFFF;
 
+  // scaling bound
+  localparam LG_W = 12;
+  localparam LG_FRAC_W = 8;
+  localparam SPAN_W = 2 * (MDT_SHOTS_W + 1);
+  localparam LN2_OP_W = 17;
+  localparam BOUND_W = SPAN_W + LN2_OP_W;
+  localparam BOUND_SHIFT = 20;
+  localparam TSHIFT_MAX = 17;
+  localparam TSUM_EXT_W = MDT_TSUM_W + TSHIFT_MAX;
+  localparam XS_INFO_FIRST = 2;
+  localparam XS_INFO_LAST = 11;
+  localparam XS_WORD_FIRST = 12;
+  localparam XS_WORD_LAST = 15;
+
   // carried fields, stages 2 to 15
   localparam C_SB_LSB = 0;
   localparam C_RAW_LSB = C_SB_LSB + MDT_SB_W;
@@ -56,14 +72,17 @@ module mdt_pil (
   input wire [MDT_PIL_W-1:0] lane_data;
   input wire [MDT_SB_W-1:0] lane_sb;
   input wire [MDT_CNT_W-1:0] lane_early;
+  input wire [MDT_JINFO_W-1:0] lane_info;
   input wire [2*MDT_SNAP_W-1:0] sch_snap;
   output reg pil_valid;
   output reg [MDT_PIL_W-1:0] pil_data;
   output reg [MDT_SB_W-1:0] pil_sb;
+  output reg [MDT_XS_W-1:0] pil_scale;
   output wire pil_info_valid;
   output wire [MDT_PINFO_W-1:0] pil_info;
 
   integer stage;
+  integer shift;
 
   // --------------------------------------------------------------------------
   // Leading-one position
@@ -80,10 +99,11 @@ module mdt_pil (
   // --------------------------------------------------------------------------
   // Stage 1: input register
   // --------------------------------------------------------------------------
-  reg                 pil_valid_s1;
-  reg [MDT_PIL_W-1:0] pil_raw_s1;
-  reg [ MDT_SB_W-1:0] pil_sb_s1;
-  reg [MDT_CNT_W-1:0] pil_early_s1;
+  reg                   pil_valid_s1;
+  reg [  MDT_PIL_W-1:0] pil_raw_s1;
+  reg [   MDT_SB_W-1:0] pil_sb_s1;
+  reg [  MDT_CNT_W-1:0] pil_early_s1;
+  reg [MDT_JINFO_W-1:0] pil_info_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pil_valid_s1 <= 1'b0;
@@ -94,6 +114,7 @@ module mdt_pil (
     pil_raw_s1   <= lane_data;
     pil_sb_s1    <= lane_sb;
     pil_early_s1 <= lane_early;
+    pil_info_s1  <= lane_info;
   end
 
   // --------------------------------------------------------------------------
@@ -191,6 +212,10 @@ module mdt_pil (
   wire [LN2_W-1:0] pil_ln2_value;
   reg [6:0] pil_lidx_s9;
   reg [3:0] pil_kz_s9;
+  wire [LG_FRAC_W-1:0] pil_lgd_frac;
+  wire [LG_FRAC_W:0] pil_lgu_frac;
+  reg [LG_FRAC_W-1:0] pil_xs_m1_s4;
+  reg [LG_FRAC_W-1:0] pil_xs_m2_s4;
 
   mdt_pil_tab u_tab (
       .pil_recip_index(pil_ridx_s3),
@@ -200,7 +225,11 @@ module mdt_pil (
       .pil_log_value  (pil_log_value),
       .pil_log_step   (pil_log_step),
       .pil_ln2_index  (pil_kz_s9),
-      .pil_ln2_value  (pil_ln2_value)
+      .pil_ln2_value  (pil_ln2_value),
+      .pil_lgd_index  (pil_xs_m2_s4),
+      .pil_lgd_frac   (pil_lgd_frac),
+      .pil_lgu_index  (pil_xs_m1_s4),
+      .pil_lgu_frac   (pil_lgu_frac)
   );
 
   reg [MDT_CNT_W-1:0] pil_h_s4;
@@ -394,6 +423,193 @@ module mdt_pil (
     pil_dead_s16 <= pil_carry_s15[C_DEAD];
     pil_hsat_s16 <= pil_carry_s15[C_HSAT];
     pil_dseg_s16 <= pil_carry_s15[C_DSEG_LSB+:MDT_SHOTS_W];
+  end
+
+  // --------------------------------------------------------------------------
+  // Scaling bounds of the job
+  // --------------------------------------------------------------------------
+  // One value per job, worked out on every sample alongside the datapath and
+  // taken at stage 16 from the first sample only.
+
+  // Stage 2: armed shots at the frame start, D1, from the first sample's D
+  reg [MDT_SHOTS_W-1:0] pil_xs_d1_s2;
+  reg [MDT_JINFO_W-1:0] pil_xs_info  [XS_INFO_FIRST:XS_INFO_LAST];
+
+  always @(posedge clk) begin
+    pil_xs_d1_s2 <= (pil_d_cur_s1 < 0) ? {MDT_SHOTS_W{1'b0}} : pil_d_cur_s1[MDT_SHOTS_W-1:0];
+    pil_xs_info[XS_INFO_FIRST] <= pil_info_s1;
+    for (stage = XS_INFO_FIRST + 1; stage <= XS_INFO_LAST; stage = stage + 1)
+    pil_xs_info[stage] <= pil_xs_info[stage-1];
+  end
+
+  // Stage 3: armed shots at the channel end, D2
+  wire [MDT_ACC_W-1:0] pil_xs_acc_s2 = pil_xs_info[2][MDT_JINFO_ACC_LSB+:MDT_ACC_W];
+  wire pil_xs_used_s2 = pil_xs_acc_s2 >= {{(MDT_ACC_W - MDT_SHOTS_W) {1'b0}}, pil_xs_d1_s2};
+  wire [MDT_SHOTS_W-1:0] pil_xs_left_s2 = pil_xs_d1_s2 - pil_xs_acc_s2[MDT_SHOTS_W-1:0];
+
+  reg [MDT_SHOTS_W-1:0] pil_xs_d1_s3;
+  reg [MDT_SHOTS_W-1:0] pil_xs_d2_s3;
+  reg [XS_INFO_LAST-1:3] pil_xs_d2z_pipe;
+
+  always @(posedge clk) begin
+    pil_xs_d1_s3 <= pil_xs_d1_s2;
+    pil_xs_d2_s3 <= pil_xs_used_s2 ? {{(MDT_SHOTS_W - 1) {1'b0}}, 1'b1} : pil_xs_left_s2;
+    pil_xs_d2z_pipe <= {pil_xs_d2z_pipe[XS_INFO_LAST-2:3], pil_xs_used_s2};
+  end
+
+  // Stage 4: leading one and mantissa of D1 and max(D2, 1)
+  wire [3:0] pil_xs_p1_s3 = msb_index(pil_xs_d1_s3);
+  wire [3:0] pil_xs_p2_s3 = msb_index(pil_xs_d2_s3);
+  // the 8 bits below the leading one sit at [p+7:p] of {x[10:0], 8'b0}
+  wire [MDT_SHOTS_W+LG_FRAC_W-2:0] pil_xs_n1_s3 = {
+    pil_xs_d1_s3[MDT_SHOTS_W-2:0], {LG_FRAC_W{1'b0}}
+  };
+  wire [MDT_SHOTS_W+LG_FRAC_W-2:0] pil_xs_n2_s3 = {
+    pil_xs_d2_s3[MDT_SHOTS_W-2:0], {LG_FRAC_W{1'b0}}
+  };
+
+  reg [3:0] pil_xs_p1_s4;
+  reg [3:0] pil_xs_p2_s4;
+  reg pil_xs_d1z_s4;
+
+  always @(posedge clk) begin
+    pil_xs_p1_s4  <= pil_xs_p1_s3;
+    pil_xs_m1_s4  <= pil_xs_n1_s3[{1'b0, pil_xs_p1_s3}+:LG_FRAC_W];
+    pil_xs_d1z_s4 <= pil_xs_d1_s3 == {MDT_SHOTS_W{1'b0}};
+    pil_xs_p2_s4  <= pil_xs_p2_s3;
+    pil_xs_m2_s4  <= pil_xs_n2_s3[{1'b0, pil_xs_p2_s3}+:LG_FRAC_W];
+  end
+
+  // Stage 5: lgu(D1) and lgd(max(D2, 1)) from the mantissa tables
+  reg [LG_W-1:0] pil_xs_lgu_s5;
+  reg [LG_W-1:0] pil_xs_lgd_s5;
+
+  always @(posedge clk) begin
+    pil_xs_lgu_s5 <= pil_xs_d1z_s4 ? {LG_W{1'b0}} :
+        {pil_xs_p1_s4, {LG_FRAC_W{1'b0}}} + {{(LG_W - LG_FRAC_W - 1) {1'b0}}, pil_lgu_frac};
+    pil_xs_lgd_s5 <= {pil_xs_p2_s4, pil_lgd_frac};
+  end
+
+  // Stage 6: octave span in 1/256 octaves
+  reg [LG_W-1:0] pil_xs_span_s6;
+
+  always @(posedge clk) pil_xs_span_s6 <= pil_xs_lgu_s5 - pil_xs_lgd_s5;
+
+  // Stages 7 and 8: times the shot count
+  wire pil_snap_s6 = pil_carry[6][C_SB_LSB+MDT_SB_SNAP];
+  wire [MDT_SHOTS_W-1:0] pil_shots_s6 = pil_snap_s6 ?
+      sch_snap[MDT_SNAP_W+MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W] :
+      sch_snap[MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W];
+  wire signed [SPAN_W-1:0] pil_xs_shots_span_s8;
+
+  mdt_mul2 #(
+      .A_W(MDT_SHOTS_W + 1),
+      .B_W(LG_W + 1)
+  ) u_mul_span (
+      .clk   (clk),
+      .mul_en(1'b1),
+      .mul_a ({1'b0, pil_shots_s6}),
+      .mul_b ({1'b0, pil_xs_span_s6}),
+      .mul_p (pil_xs_shots_span_s8)
+  );
+
+  // Stages 9 and 10: times 2^16 ln 2, rounded up
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits below BOUND_SHIFT are cut by the floor of the bound
+  wire signed [BOUND_W-1:0] pil_xs_prod_s10;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mdt_mul2 #(
+      .A_W(SPAN_W),
+      .B_W(LN2_OP_W)
+  ) u_mul_ln2 (
+      .clk   (clk),
+      .mul_en(1'b1),
+      .mul_a (pil_xs_shots_span_s8),
+      .mul_b ({1'b0, MDT_LN2_Q16[LN2_OP_W-2:0]}),
+      .mul_p (pil_xs_prod_s10)
+  );
+
+  // Stage 11: FIRST_PHOTON sum bound and template shift
+  wire pil_snap_s10 = pil_carry[10][C_SB_LSB+MDT_SB_SNAP];
+  wire [MDT_SIZE_W-1:0] pil_size_s10 = pil_snap_s10 ?
+      sch_snap[MDT_SNAP_W+MDT_CFG_SIZE_LSB+:MDT_SIZE_W] :
+      sch_snap[MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
+  // 2N = 512 << size
+  wire [MDT_XS_SUM_W-1:0] pil_xs_bins2_s10 = {{(MDT_XS_SUM_W - 10) {1'b0}}, 10'd512} << pil_size_s10;
+  wire [MDT_XS_SUM_W-1:0] pil_xs_clamp_s10 = pil_xs_d2z_pipe[XS_INFO_LAST-1] ?
+      MDT_DATA_FULL[MDT_XS_SUM_W-1:0] : {MDT_XS_SUM_W{1'b0}};
+  wire [MDT_TMAX_W-1:0] pil_xs_tmax_s10 = pil_xs_info[10][MDT_JINFO_TMAX_LSB+:MDT_TMAX_W];
+  wire [MDT_TMAX_W+TSHIFT_MAX-1:0] pil_xs_tmax_ext_s10 = {{TSHIFT_MAX{1'b0}}, pil_xs_tmax_s10};
+
+  reg [MDT_XS_TSHIFT_W-1:0] pil_xs_tshift_s10;
+
+  always @(*) begin
+    pil_xs_tshift_s10 = {MDT_XS_TSHIFT_W{1'b0}};
+    for (shift = 0; shift <= TSHIFT_MAX; shift = shift + 1)
+    if (pil_xs_tmax_s10 != {MDT_TMAX_W{1'b0}} && (pil_xs_tmax_ext_s10 << shift) <= MDT_SCALE_LIM)
+      pil_xs_tshift_s10 = shift[MDT_XS_TSHIFT_W-1:0];
+  end
+
+  reg [MDT_XS_SUM_W-1:0] pil_xs_fp_sum_s11;
+  reg [MDT_XS_TSHIFT_W-1:0] pil_xs_tshift_s11;
+
+  always @(posedge clk) begin
+    pil_xs_fp_sum_s11 <= {{(MDT_XS_SUM_W - BOUND_W + BOUND_SHIFT) {1'b0}},
+                          pil_xs_prod_s10[BOUND_W-1:BOUND_SHIFT]} +
+        {{(MDT_XS_SUM_W - 1) {1'b0}}, 1'b1} + pil_xs_bins2_s10 + pil_xs_clamp_s10;
+    pil_xs_tshift_s11 <= pil_xs_tshift_s10;
+  end
+
+  // Stage 12: bounds of the job type
+  wire [C_W-1:0] pil_carry_s11 = pil_carry[11];
+  wire [MDT_JINFO_W-1:0] pil_xs_info_s11 = pil_xs_info[XS_INFO_LAST];
+  wire [MDT_ACC_W-1:0] pil_xs_acc_s11 = pil_xs_info_s11[MDT_JINFO_ACC_LSB+:MDT_ACC_W];
+  wire [MDT_TMAX_W-1:0] pil_xs_tmax_s11 = pil_xs_info_s11[MDT_JINFO_TMAX_LSB+:MDT_TMAX_W];
+  wire [MDT_TSUM_W-1:0] pil_xs_tsum_s11 = pil_xs_info_s11[MDT_JINFO_TSUM_LSB+:MDT_TSUM_W];
+  wire [1:0] pil_job_s11 = pil_carry_s11[C_SB_LSB+MDT_SB_JOB_LSB+:2];
+  wire [TSUM_EXT_W-1:0] pil_xs_tsum_ext_s11 = {
+    {TSHIFT_MAX{1'b0}}, pil_xs_tsum_s11
+  } << pil_xs_tshift_s11;
+  // every consistent template stays below the limit, TSUM <= 256 TMAX
+  wire pil_xs_tsum_over_s11 = |pil_xs_tsum_ext_s11[TSUM_EXT_W-1:MDT_XS_SUM_W];
+  wire [MDT_XS_MAX_W-1:0] pil_xs_tmax_shl_s11 = {
+    {(MDT_XS_MAX_W - MDT_TMAX_W) {1'b0}}, pil_xs_tmax_s11
+  } << pil_xs_tshift_s11;
+
+  reg [MDT_XS_W-1:0] pil_xs_word_s11;
+
+  always @(*) begin
+    pil_xs_word_s11 = {MDT_XS_W{1'b0}};
+    if (pil_carry_s11[C_DATA]) begin
+      pil_xs_word_s11[MDT_XS_MAX_LSB+:MDT_XS_MAX_W] = MDT_DATA_FULL[MDT_XS_MAX_W-1:0];
+      if (pil_carry_s11[C_MODE_FP])
+        pil_xs_word_s11[MDT_XS_SUM_LSB+:MDT_XS_SUM_W] = pil_xs_fp_sum_s11;
+      else
+        pil_xs_word_s11[MDT_XS_SUM_LSB+:MDT_XS_SUM_W] = {
+          {(MDT_XS_SUM_W - MDT_ACC_W - 4) {1'b0}}, pil_xs_acc_s11, 4'b0000
+        };
+    end else if (pil_job_s11 == MDT_JOB_TPL) begin
+      pil_xs_word_s11[MDT_XS_SUM_LSB+:MDT_XS_SUM_W] = pil_xs_tsum_over_s11 ?
+          {MDT_XS_SUM_W{1'b1}} : pil_xs_tsum_ext_s11[MDT_XS_SUM_W-1:0];
+      pil_xs_word_s11[MDT_XS_MAX_LSB+:MDT_XS_MAX_W] = pil_xs_tmax_shl_s11;
+      pil_xs_word_s11[MDT_XS_TSHIFT_LSB+:MDT_XS_TSHIFT_W] = pil_xs_tshift_s11;
+    end
+  end
+
+  // Stages 13 to 16: alongside the last stages, taken with the first sample
+  reg [MDT_XS_W-1:0] pil_xs_word[XS_WORD_FIRST:XS_WORD_LAST];
+
+  always @(posedge clk) begin
+    pil_xs_word[XS_WORD_FIRST] <= pil_xs_word_s11;
+    for (stage = XS_WORD_FIRST + 1; stage <= XS_WORD_LAST; stage = stage + 1)
+    pil_xs_word[stage] <= pil_xs_word[stage-1];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pil_scale <= {MDT_XS_W{1'b0}};
+    else if (pil_valid_pipe[C_LAST_STAGE] && pil_carry[C_LAST_STAGE][C_SB_LSB+MDT_SB_FIRST])
+      pil_scale <= pil_xs_word[XS_WORD_LAST];
   end
 
   // --------------------------------------------------------------------------

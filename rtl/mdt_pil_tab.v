@@ -11,7 +11,11 @@ module mdt_pil_tab (
     pil_log_value,
     pil_log_step,
     pil_ln2_index,
-    pil_ln2_value
+    pil_ln2_value,
+    pil_lgd_index,
+    pil_lgd_frac,
+    pil_lgu_index,
+    pil_lgu_frac
 );
 
   input wire [6:0] pil_recip_index;
@@ -22,6 +26,10 @@ module mdt_pil_tab (
   output reg [14:0] pil_log_step;
   input wire [3:0] pil_ln2_index;
   output reg [24:0] pil_ln2_value;
+  input wire [7:0] pil_lgd_index;
+  output reg [7:0] pil_lgd_frac;
+  input wire [7:0] pil_lgu_index;
+  output reg [8:0] pil_lgu_frac;
 
   // --------------------------------------------------------------------------
   // Reciprocal: round(2^20 / (1 + i/128)) and its step to entry i+1
@@ -1106,6 +1114,1558 @@ module mdt_pil_tab (
       end
       default: begin
         pil_ln2_value = 25'd0;
+      end
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Bound mantissa, lower: floor(256 log2(1 + m/256))
+  // --------------------------------------------------------------------------
+  always @(*) begin
+    case (pil_lgd_index)
+      8'd0: begin
+        pil_lgd_frac = 8'd0;
+      end
+      8'd1: begin
+        pil_lgd_frac = 8'd1;
+      end
+      8'd2: begin
+        pil_lgd_frac = 8'd2;
+      end
+      8'd3: begin
+        pil_lgd_frac = 8'd4;
+      end
+      8'd4: begin
+        pil_lgd_frac = 8'd5;
+      end
+      8'd5: begin
+        pil_lgd_frac = 8'd7;
+      end
+      8'd6: begin
+        pil_lgd_frac = 8'd8;
+      end
+      8'd7: begin
+        pil_lgd_frac = 8'd9;
+      end
+      8'd8: begin
+        pil_lgd_frac = 8'd11;
+      end
+      8'd9: begin
+        pil_lgd_frac = 8'd12;
+      end
+      8'd10: begin
+        pil_lgd_frac = 8'd14;
+      end
+      8'd11: begin
+        pil_lgd_frac = 8'd15;
+      end
+      8'd12: begin
+        pil_lgd_frac = 8'd16;
+      end
+      8'd13: begin
+        pil_lgd_frac = 8'd18;
+      end
+      8'd14: begin
+        pil_lgd_frac = 8'd19;
+      end
+      8'd15: begin
+        pil_lgd_frac = 8'd21;
+      end
+      8'd16: begin
+        pil_lgd_frac = 8'd22;
+      end
+      8'd17: begin
+        pil_lgd_frac = 8'd23;
+      end
+      8'd18: begin
+        pil_lgd_frac = 8'd25;
+      end
+      8'd19: begin
+        pil_lgd_frac = 8'd26;
+      end
+      8'd20: begin
+        pil_lgd_frac = 8'd27;
+      end
+      8'd21: begin
+        pil_lgd_frac = 8'd29;
+      end
+      8'd22: begin
+        pil_lgd_frac = 8'd30;
+      end
+      8'd23: begin
+        pil_lgd_frac = 8'd31;
+      end
+      8'd24: begin
+        pil_lgd_frac = 8'd33;
+      end
+      8'd25: begin
+        pil_lgd_frac = 8'd34;
+      end
+      8'd26: begin
+        pil_lgd_frac = 8'd35;
+      end
+      8'd27: begin
+        pil_lgd_frac = 8'd37;
+      end
+      8'd28: begin
+        pil_lgd_frac = 8'd38;
+      end
+      8'd29: begin
+        pil_lgd_frac = 8'd39;
+      end
+      8'd30: begin
+        pil_lgd_frac = 8'd40;
+      end
+      8'd31: begin
+        pil_lgd_frac = 8'd42;
+      end
+      8'd32: begin
+        pil_lgd_frac = 8'd43;
+      end
+      8'd33: begin
+        pil_lgd_frac = 8'd44;
+      end
+      8'd34: begin
+        pil_lgd_frac = 8'd46;
+      end
+      8'd35: begin
+        pil_lgd_frac = 8'd47;
+      end
+      8'd36: begin
+        pil_lgd_frac = 8'd48;
+      end
+      8'd37: begin
+        pil_lgd_frac = 8'd49;
+      end
+      8'd38: begin
+        pil_lgd_frac = 8'd51;
+      end
+      8'd39: begin
+        pil_lgd_frac = 8'd52;
+      end
+      8'd40: begin
+        pil_lgd_frac = 8'd53;
+      end
+      8'd41: begin
+        pil_lgd_frac = 8'd54;
+      end
+      8'd42: begin
+        pil_lgd_frac = 8'd56;
+      end
+      8'd43: begin
+        pil_lgd_frac = 8'd57;
+      end
+      8'd44: begin
+        pil_lgd_frac = 8'd58;
+      end
+      8'd45: begin
+        pil_lgd_frac = 8'd59;
+      end
+      8'd46: begin
+        pil_lgd_frac = 8'd61;
+      end
+      8'd47: begin
+        pil_lgd_frac = 8'd62;
+      end
+      8'd48: begin
+        pil_lgd_frac = 8'd63;
+      end
+      8'd49: begin
+        pil_lgd_frac = 8'd64;
+      end
+      8'd50: begin
+        pil_lgd_frac = 8'd65;
+      end
+      8'd51: begin
+        pil_lgd_frac = 8'd67;
+      end
+      8'd52: begin
+        pil_lgd_frac = 8'd68;
+      end
+      8'd53: begin
+        pil_lgd_frac = 8'd69;
+      end
+      8'd54: begin
+        pil_lgd_frac = 8'd70;
+      end
+      8'd55: begin
+        pil_lgd_frac = 8'd71;
+      end
+      8'd56: begin
+        pil_lgd_frac = 8'd73;
+      end
+      8'd57: begin
+        pil_lgd_frac = 8'd74;
+      end
+      8'd58: begin
+        pil_lgd_frac = 8'd75;
+      end
+      8'd59: begin
+        pil_lgd_frac = 8'd76;
+      end
+      8'd60: begin
+        pil_lgd_frac = 8'd77;
+      end
+      8'd61: begin
+        pil_lgd_frac = 8'd78;
+      end
+      8'd62: begin
+        pil_lgd_frac = 8'd80;
+      end
+      8'd63: begin
+        pil_lgd_frac = 8'd81;
+      end
+      8'd64: begin
+        pil_lgd_frac = 8'd82;
+      end
+      8'd65: begin
+        pil_lgd_frac = 8'd83;
+      end
+      8'd66: begin
+        pil_lgd_frac = 8'd84;
+      end
+      8'd67: begin
+        pil_lgd_frac = 8'd85;
+      end
+      8'd68: begin
+        pil_lgd_frac = 8'd87;
+      end
+      8'd69: begin
+        pil_lgd_frac = 8'd88;
+      end
+      8'd70: begin
+        pil_lgd_frac = 8'd89;
+      end
+      8'd71: begin
+        pil_lgd_frac = 8'd90;
+      end
+      8'd72: begin
+        pil_lgd_frac = 8'd91;
+      end
+      8'd73: begin
+        pil_lgd_frac = 8'd92;
+      end
+      8'd74: begin
+        pil_lgd_frac = 8'd93;
+      end
+      8'd75: begin
+        pil_lgd_frac = 8'd94;
+      end
+      8'd76: begin
+        pil_lgd_frac = 8'd96;
+      end
+      8'd77: begin
+        pil_lgd_frac = 8'd97;
+      end
+      8'd78: begin
+        pil_lgd_frac = 8'd98;
+      end
+      8'd79: begin
+        pil_lgd_frac = 8'd99;
+      end
+      8'd80: begin
+        pil_lgd_frac = 8'd100;
+      end
+      8'd81: begin
+        pil_lgd_frac = 8'd101;
+      end
+      8'd82: begin
+        pil_lgd_frac = 8'd102;
+      end
+      8'd83: begin
+        pil_lgd_frac = 8'd103;
+      end
+      8'd84: begin
+        pil_lgd_frac = 8'd104;
+      end
+      8'd85: begin
+        pil_lgd_frac = 8'd105;
+      end
+      8'd86: begin
+        pil_lgd_frac = 8'd106;
+      end
+      8'd87: begin
+        pil_lgd_frac = 8'd108;
+      end
+      8'd88: begin
+        pil_lgd_frac = 8'd109;
+      end
+      8'd89: begin
+        pil_lgd_frac = 8'd110;
+      end
+      8'd90: begin
+        pil_lgd_frac = 8'd111;
+      end
+      8'd91: begin
+        pil_lgd_frac = 8'd112;
+      end
+      8'd92: begin
+        pil_lgd_frac = 8'd113;
+      end
+      8'd93: begin
+        pil_lgd_frac = 8'd114;
+      end
+      8'd94: begin
+        pil_lgd_frac = 8'd115;
+      end
+      8'd95: begin
+        pil_lgd_frac = 8'd116;
+      end
+      8'd96: begin
+        pil_lgd_frac = 8'd117;
+      end
+      8'd97: begin
+        pil_lgd_frac = 8'd118;
+      end
+      8'd98: begin
+        pil_lgd_frac = 8'd119;
+      end
+      8'd99: begin
+        pil_lgd_frac = 8'd120;
+      end
+      8'd100: begin
+        pil_lgd_frac = 8'd121;
+      end
+      8'd101: begin
+        pil_lgd_frac = 8'd122;
+      end
+      8'd102: begin
+        pil_lgd_frac = 8'd123;
+      end
+      8'd103: begin
+        pil_lgd_frac = 8'd124;
+      end
+      8'd104: begin
+        pil_lgd_frac = 8'd125;
+      end
+      8'd105: begin
+        pil_lgd_frac = 8'd126;
+      end
+      8'd106: begin
+        pil_lgd_frac = 8'd127;
+      end
+      8'd107: begin
+        pil_lgd_frac = 8'd128;
+      end
+      8'd108: begin
+        pil_lgd_frac = 8'd129;
+      end
+      8'd109: begin
+        pil_lgd_frac = 8'd131;
+      end
+      8'd110: begin
+        pil_lgd_frac = 8'd132;
+      end
+      8'd111: begin
+        pil_lgd_frac = 8'd133;
+      end
+      8'd112: begin
+        pil_lgd_frac = 8'd134;
+      end
+      8'd113: begin
+        pil_lgd_frac = 8'd135;
+      end
+      8'd114: begin
+        pil_lgd_frac = 8'd136;
+      end
+      8'd115: begin
+        pil_lgd_frac = 8'd137;
+      end
+      8'd116: begin
+        pil_lgd_frac = 8'd138;
+      end
+      8'd117: begin
+        pil_lgd_frac = 8'd139;
+      end
+      8'd118: begin
+        pil_lgd_frac = 8'd140;
+      end
+      8'd119: begin
+        pil_lgd_frac = 8'd140;
+      end
+      8'd120: begin
+        pil_lgd_frac = 8'd141;
+      end
+      8'd121: begin
+        pil_lgd_frac = 8'd142;
+      end
+      8'd122: begin
+        pil_lgd_frac = 8'd143;
+      end
+      8'd123: begin
+        pil_lgd_frac = 8'd144;
+      end
+      8'd124: begin
+        pil_lgd_frac = 8'd145;
+      end
+      8'd125: begin
+        pil_lgd_frac = 8'd146;
+      end
+      8'd126: begin
+        pil_lgd_frac = 8'd147;
+      end
+      8'd127: begin
+        pil_lgd_frac = 8'd148;
+      end
+      8'd128: begin
+        pil_lgd_frac = 8'd149;
+      end
+      8'd129: begin
+        pil_lgd_frac = 8'd150;
+      end
+      8'd130: begin
+        pil_lgd_frac = 8'd151;
+      end
+      8'd131: begin
+        pil_lgd_frac = 8'd152;
+      end
+      8'd132: begin
+        pil_lgd_frac = 8'd153;
+      end
+      8'd133: begin
+        pil_lgd_frac = 8'd154;
+      end
+      8'd134: begin
+        pil_lgd_frac = 8'd155;
+      end
+      8'd135: begin
+        pil_lgd_frac = 8'd156;
+      end
+      8'd136: begin
+        pil_lgd_frac = 8'd157;
+      end
+      8'd137: begin
+        pil_lgd_frac = 8'd158;
+      end
+      8'd138: begin
+        pil_lgd_frac = 8'd159;
+      end
+      8'd139: begin
+        pil_lgd_frac = 8'd160;
+      end
+      8'd140: begin
+        pil_lgd_frac = 8'd161;
+      end
+      8'd141: begin
+        pil_lgd_frac = 8'd162;
+      end
+      8'd142: begin
+        pil_lgd_frac = 8'd162;
+      end
+      8'd143: begin
+        pil_lgd_frac = 8'd163;
+      end
+      8'd144: begin
+        pil_lgd_frac = 8'd164;
+      end
+      8'd145: begin
+        pil_lgd_frac = 8'd165;
+      end
+      8'd146: begin
+        pil_lgd_frac = 8'd166;
+      end
+      8'd147: begin
+        pil_lgd_frac = 8'd167;
+      end
+      8'd148: begin
+        pil_lgd_frac = 8'd168;
+      end
+      8'd149: begin
+        pil_lgd_frac = 8'd169;
+      end
+      8'd150: begin
+        pil_lgd_frac = 8'd170;
+      end
+      8'd151: begin
+        pil_lgd_frac = 8'd171;
+      end
+      8'd152: begin
+        pil_lgd_frac = 8'd172;
+      end
+      8'd153: begin
+        pil_lgd_frac = 8'd173;
+      end
+      8'd154: begin
+        pil_lgd_frac = 8'd173;
+      end
+      8'd155: begin
+        pil_lgd_frac = 8'd174;
+      end
+      8'd156: begin
+        pil_lgd_frac = 8'd175;
+      end
+      8'd157: begin
+        pil_lgd_frac = 8'd176;
+      end
+      8'd158: begin
+        pil_lgd_frac = 8'd177;
+      end
+      8'd159: begin
+        pil_lgd_frac = 8'd178;
+      end
+      8'd160: begin
+        pil_lgd_frac = 8'd179;
+      end
+      8'd161: begin
+        pil_lgd_frac = 8'd180;
+      end
+      8'd162: begin
+        pil_lgd_frac = 8'd181;
+      end
+      8'd163: begin
+        pil_lgd_frac = 8'd181;
+      end
+      8'd164: begin
+        pil_lgd_frac = 8'd182;
+      end
+      8'd165: begin
+        pil_lgd_frac = 8'd183;
+      end
+      8'd166: begin
+        pil_lgd_frac = 8'd184;
+      end
+      8'd167: begin
+        pil_lgd_frac = 8'd185;
+      end
+      8'd168: begin
+        pil_lgd_frac = 8'd186;
+      end
+      8'd169: begin
+        pil_lgd_frac = 8'd187;
+      end
+      8'd170: begin
+        pil_lgd_frac = 8'd188;
+      end
+      8'd171: begin
+        pil_lgd_frac = 8'd188;
+      end
+      8'd172: begin
+        pil_lgd_frac = 8'd189;
+      end
+      8'd173: begin
+        pil_lgd_frac = 8'd190;
+      end
+      8'd174: begin
+        pil_lgd_frac = 8'd191;
+      end
+      8'd175: begin
+        pil_lgd_frac = 8'd192;
+      end
+      8'd176: begin
+        pil_lgd_frac = 8'd193;
+      end
+      8'd177: begin
+        pil_lgd_frac = 8'd194;
+      end
+      8'd178: begin
+        pil_lgd_frac = 8'd194;
+      end
+      8'd179: begin
+        pil_lgd_frac = 8'd195;
+      end
+      8'd180: begin
+        pil_lgd_frac = 8'd196;
+      end
+      8'd181: begin
+        pil_lgd_frac = 8'd197;
+      end
+      8'd182: begin
+        pil_lgd_frac = 8'd198;
+      end
+      8'd183: begin
+        pil_lgd_frac = 8'd199;
+      end
+      8'd184: begin
+        pil_lgd_frac = 8'd200;
+      end
+      8'd185: begin
+        pil_lgd_frac = 8'd200;
+      end
+      8'd186: begin
+        pil_lgd_frac = 8'd201;
+      end
+      8'd187: begin
+        pil_lgd_frac = 8'd202;
+      end
+      8'd188: begin
+        pil_lgd_frac = 8'd203;
+      end
+      8'd189: begin
+        pil_lgd_frac = 8'd204;
+      end
+      8'd190: begin
+        pil_lgd_frac = 8'd205;
+      end
+      8'd191: begin
+        pil_lgd_frac = 8'd205;
+      end
+      8'd192: begin
+        pil_lgd_frac = 8'd206;
+      end
+      8'd193: begin
+        pil_lgd_frac = 8'd207;
+      end
+      8'd194: begin
+        pil_lgd_frac = 8'd208;
+      end
+      8'd195: begin
+        pil_lgd_frac = 8'd209;
+      end
+      8'd196: begin
+        pil_lgd_frac = 8'd209;
+      end
+      8'd197: begin
+        pil_lgd_frac = 8'd210;
+      end
+      8'd198: begin
+        pil_lgd_frac = 8'd211;
+      end
+      8'd199: begin
+        pil_lgd_frac = 8'd212;
+      end
+      8'd200: begin
+        pil_lgd_frac = 8'd213;
+      end
+      8'd201: begin
+        pil_lgd_frac = 8'd214;
+      end
+      8'd202: begin
+        pil_lgd_frac = 8'd214;
+      end
+      8'd203: begin
+        pil_lgd_frac = 8'd215;
+      end
+      8'd204: begin
+        pil_lgd_frac = 8'd216;
+      end
+      8'd205: begin
+        pil_lgd_frac = 8'd217;
+      end
+      8'd206: begin
+        pil_lgd_frac = 8'd218;
+      end
+      8'd207: begin
+        pil_lgd_frac = 8'd218;
+      end
+      8'd208: begin
+        pil_lgd_frac = 8'd219;
+      end
+      8'd209: begin
+        pil_lgd_frac = 8'd220;
+      end
+      8'd210: begin
+        pil_lgd_frac = 8'd221;
+      end
+      8'd211: begin
+        pil_lgd_frac = 8'd222;
+      end
+      8'd212: begin
+        pil_lgd_frac = 8'd222;
+      end
+      8'd213: begin
+        pil_lgd_frac = 8'd223;
+      end
+      8'd214: begin
+        pil_lgd_frac = 8'd224;
+      end
+      8'd215: begin
+        pil_lgd_frac = 8'd225;
+      end
+      8'd216: begin
+        pil_lgd_frac = 8'd225;
+      end
+      8'd217: begin
+        pil_lgd_frac = 8'd226;
+      end
+      8'd218: begin
+        pil_lgd_frac = 8'd227;
+      end
+      8'd219: begin
+        pil_lgd_frac = 8'd228;
+      end
+      8'd220: begin
+        pil_lgd_frac = 8'd229;
+      end
+      8'd221: begin
+        pil_lgd_frac = 8'd229;
+      end
+      8'd222: begin
+        pil_lgd_frac = 8'd230;
+      end
+      8'd223: begin
+        pil_lgd_frac = 8'd231;
+      end
+      8'd224: begin
+        pil_lgd_frac = 8'd232;
+      end
+      8'd225: begin
+        pil_lgd_frac = 8'd232;
+      end
+      8'd226: begin
+        pil_lgd_frac = 8'd233;
+      end
+      8'd227: begin
+        pil_lgd_frac = 8'd234;
+      end
+      8'd228: begin
+        pil_lgd_frac = 8'd235;
+      end
+      8'd229: begin
+        pil_lgd_frac = 8'd235;
+      end
+      8'd230: begin
+        pil_lgd_frac = 8'd236;
+      end
+      8'd231: begin
+        pil_lgd_frac = 8'd237;
+      end
+      8'd232: begin
+        pil_lgd_frac = 8'd238;
+      end
+      8'd233: begin
+        pil_lgd_frac = 8'd239;
+      end
+      8'd234: begin
+        pil_lgd_frac = 8'd239;
+      end
+      8'd235: begin
+        pil_lgd_frac = 8'd240;
+      end
+      8'd236: begin
+        pil_lgd_frac = 8'd241;
+      end
+      8'd237: begin
+        pil_lgd_frac = 8'd242;
+      end
+      8'd238: begin
+        pil_lgd_frac = 8'd242;
+      end
+      8'd239: begin
+        pil_lgd_frac = 8'd243;
+      end
+      8'd240: begin
+        pil_lgd_frac = 8'd244;
+      end
+      8'd241: begin
+        pil_lgd_frac = 8'd245;
+      end
+      8'd242: begin
+        pil_lgd_frac = 8'd245;
+      end
+      8'd243: begin
+        pil_lgd_frac = 8'd246;
+      end
+      8'd244: begin
+        pil_lgd_frac = 8'd247;
+      end
+      8'd245: begin
+        pil_lgd_frac = 8'd247;
+      end
+      8'd246: begin
+        pil_lgd_frac = 8'd248;
+      end
+      8'd247: begin
+        pil_lgd_frac = 8'd249;
+      end
+      8'd248: begin
+        pil_lgd_frac = 8'd250;
+      end
+      8'd249: begin
+        pil_lgd_frac = 8'd250;
+      end
+      8'd250: begin
+        pil_lgd_frac = 8'd251;
+      end
+      8'd251: begin
+        pil_lgd_frac = 8'd252;
+      end
+      8'd252: begin
+        pil_lgd_frac = 8'd253;
+      end
+      8'd253: begin
+        pil_lgd_frac = 8'd253;
+      end
+      8'd254: begin
+        pil_lgd_frac = 8'd254;
+      end
+      8'd255: begin
+        pil_lgd_frac = 8'd255;
+      end
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Bound mantissa, upper: ceil(256 log2(1 + (m+1)/256))
+  // --------------------------------------------------------------------------
+  always @(*) begin
+    case (pil_lgu_index)
+      8'd0: begin
+        pil_lgu_frac = 9'd2;
+      end
+      8'd1: begin
+        pil_lgu_frac = 9'd3;
+      end
+      8'd2: begin
+        pil_lgu_frac = 9'd5;
+      end
+      8'd3: begin
+        pil_lgu_frac = 9'd6;
+      end
+      8'd4: begin
+        pil_lgu_frac = 9'd8;
+      end
+      8'd5: begin
+        pil_lgu_frac = 9'd9;
+      end
+      8'd6: begin
+        pil_lgu_frac = 9'd10;
+      end
+      8'd7: begin
+        pil_lgu_frac = 9'd12;
+      end
+      8'd8: begin
+        pil_lgu_frac = 9'd13;
+      end
+      8'd9: begin
+        pil_lgu_frac = 9'd15;
+      end
+      8'd10: begin
+        pil_lgu_frac = 9'd16;
+      end
+      8'd11: begin
+        pil_lgu_frac = 9'd17;
+      end
+      8'd12: begin
+        pil_lgu_frac = 9'd19;
+      end
+      8'd13: begin
+        pil_lgu_frac = 9'd20;
+      end
+      8'd14: begin
+        pil_lgu_frac = 9'd22;
+      end
+      8'd15: begin
+        pil_lgu_frac = 9'd23;
+      end
+      8'd16: begin
+        pil_lgu_frac = 9'd24;
+      end
+      8'd17: begin
+        pil_lgu_frac = 9'd26;
+      end
+      8'd18: begin
+        pil_lgu_frac = 9'd27;
+      end
+      8'd19: begin
+        pil_lgu_frac = 9'd28;
+      end
+      8'd20: begin
+        pil_lgu_frac = 9'd30;
+      end
+      8'd21: begin
+        pil_lgu_frac = 9'd31;
+      end
+      8'd22: begin
+        pil_lgu_frac = 9'd32;
+      end
+      8'd23: begin
+        pil_lgu_frac = 9'd34;
+      end
+      8'd24: begin
+        pil_lgu_frac = 9'd35;
+      end
+      8'd25: begin
+        pil_lgu_frac = 9'd36;
+      end
+      8'd26: begin
+        pil_lgu_frac = 9'd38;
+      end
+      8'd27: begin
+        pil_lgu_frac = 9'd39;
+      end
+      8'd28: begin
+        pil_lgu_frac = 9'd40;
+      end
+      8'd29: begin
+        pil_lgu_frac = 9'd41;
+      end
+      8'd30: begin
+        pil_lgu_frac = 9'd43;
+      end
+      8'd31: begin
+        pil_lgu_frac = 9'd44;
+      end
+      8'd32: begin
+        pil_lgu_frac = 9'd45;
+      end
+      8'd33: begin
+        pil_lgu_frac = 9'd47;
+      end
+      8'd34: begin
+        pil_lgu_frac = 9'd48;
+      end
+      8'd35: begin
+        pil_lgu_frac = 9'd49;
+      end
+      8'd36: begin
+        pil_lgu_frac = 9'd50;
+      end
+      8'd37: begin
+        pil_lgu_frac = 9'd52;
+      end
+      8'd38: begin
+        pil_lgu_frac = 9'd53;
+      end
+      8'd39: begin
+        pil_lgu_frac = 9'd54;
+      end
+      8'd40: begin
+        pil_lgu_frac = 9'd55;
+      end
+      8'd41: begin
+        pil_lgu_frac = 9'd57;
+      end
+      8'd42: begin
+        pil_lgu_frac = 9'd58;
+      end
+      8'd43: begin
+        pil_lgu_frac = 9'd59;
+      end
+      8'd44: begin
+        pil_lgu_frac = 9'd60;
+      end
+      8'd45: begin
+        pil_lgu_frac = 9'd62;
+      end
+      8'd46: begin
+        pil_lgu_frac = 9'd63;
+      end
+      8'd47: begin
+        pil_lgu_frac = 9'd64;
+      end
+      8'd48: begin
+        pil_lgu_frac = 9'd65;
+      end
+      8'd49: begin
+        pil_lgu_frac = 9'd66;
+      end
+      8'd50: begin
+        pil_lgu_frac = 9'd68;
+      end
+      8'd51: begin
+        pil_lgu_frac = 9'd69;
+      end
+      8'd52: begin
+        pil_lgu_frac = 9'd70;
+      end
+      8'd53: begin
+        pil_lgu_frac = 9'd71;
+      end
+      8'd54: begin
+        pil_lgu_frac = 9'd72;
+      end
+      8'd55: begin
+        pil_lgu_frac = 9'd74;
+      end
+      8'd56: begin
+        pil_lgu_frac = 9'd75;
+      end
+      8'd57: begin
+        pil_lgu_frac = 9'd76;
+      end
+      8'd58: begin
+        pil_lgu_frac = 9'd77;
+      end
+      8'd59: begin
+        pil_lgu_frac = 9'd78;
+      end
+      8'd60: begin
+        pil_lgu_frac = 9'd79;
+      end
+      8'd61: begin
+        pil_lgu_frac = 9'd81;
+      end
+      8'd62: begin
+        pil_lgu_frac = 9'd82;
+      end
+      8'd63: begin
+        pil_lgu_frac = 9'd83;
+      end
+      8'd64: begin
+        pil_lgu_frac = 9'd84;
+      end
+      8'd65: begin
+        pil_lgu_frac = 9'd85;
+      end
+      8'd66: begin
+        pil_lgu_frac = 9'd86;
+      end
+      8'd67: begin
+        pil_lgu_frac = 9'd88;
+      end
+      8'd68: begin
+        pil_lgu_frac = 9'd89;
+      end
+      8'd69: begin
+        pil_lgu_frac = 9'd90;
+      end
+      8'd70: begin
+        pil_lgu_frac = 9'd91;
+      end
+      8'd71: begin
+        pil_lgu_frac = 9'd92;
+      end
+      8'd72: begin
+        pil_lgu_frac = 9'd93;
+      end
+      8'd73: begin
+        pil_lgu_frac = 9'd94;
+      end
+      8'd74: begin
+        pil_lgu_frac = 9'd95;
+      end
+      8'd75: begin
+        pil_lgu_frac = 9'd97;
+      end
+      8'd76: begin
+        pil_lgu_frac = 9'd98;
+      end
+      8'd77: begin
+        pil_lgu_frac = 9'd99;
+      end
+      8'd78: begin
+        pil_lgu_frac = 9'd100;
+      end
+      8'd79: begin
+        pil_lgu_frac = 9'd101;
+      end
+      8'd80: begin
+        pil_lgu_frac = 9'd102;
+      end
+      8'd81: begin
+        pil_lgu_frac = 9'd103;
+      end
+      8'd82: begin
+        pil_lgu_frac = 9'd104;
+      end
+      8'd83: begin
+        pil_lgu_frac = 9'd105;
+      end
+      8'd84: begin
+        pil_lgu_frac = 9'd106;
+      end
+      8'd85: begin
+        pil_lgu_frac = 9'd107;
+      end
+      8'd86: begin
+        pil_lgu_frac = 9'd109;
+      end
+      8'd87: begin
+        pil_lgu_frac = 9'd110;
+      end
+      8'd88: begin
+        pil_lgu_frac = 9'd111;
+      end
+      8'd89: begin
+        pil_lgu_frac = 9'd112;
+      end
+      8'd90: begin
+        pil_lgu_frac = 9'd113;
+      end
+      8'd91: begin
+        pil_lgu_frac = 9'd114;
+      end
+      8'd92: begin
+        pil_lgu_frac = 9'd115;
+      end
+      8'd93: begin
+        pil_lgu_frac = 9'd116;
+      end
+      8'd94: begin
+        pil_lgu_frac = 9'd117;
+      end
+      8'd95: begin
+        pil_lgu_frac = 9'd118;
+      end
+      8'd96: begin
+        pil_lgu_frac = 9'd119;
+      end
+      8'd97: begin
+        pil_lgu_frac = 9'd120;
+      end
+      8'd98: begin
+        pil_lgu_frac = 9'd121;
+      end
+      8'd99: begin
+        pil_lgu_frac = 9'd122;
+      end
+      8'd100: begin
+        pil_lgu_frac = 9'd123;
+      end
+      8'd101: begin
+        pil_lgu_frac = 9'd124;
+      end
+      8'd102: begin
+        pil_lgu_frac = 9'd125;
+      end
+      8'd103: begin
+        pil_lgu_frac = 9'd126;
+      end
+      8'd104: begin
+        pil_lgu_frac = 9'd127;
+      end
+      8'd105: begin
+        pil_lgu_frac = 9'd128;
+      end
+      8'd106: begin
+        pil_lgu_frac = 9'd129;
+      end
+      8'd107: begin
+        pil_lgu_frac = 9'd130;
+      end
+      8'd108: begin
+        pil_lgu_frac = 9'd132;
+      end
+      8'd109: begin
+        pil_lgu_frac = 9'd133;
+      end
+      8'd110: begin
+        pil_lgu_frac = 9'd134;
+      end
+      8'd111: begin
+        pil_lgu_frac = 9'd135;
+      end
+      8'd112: begin
+        pil_lgu_frac = 9'd136;
+      end
+      8'd113: begin
+        pil_lgu_frac = 9'd137;
+      end
+      8'd114: begin
+        pil_lgu_frac = 9'd138;
+      end
+      8'd115: begin
+        pil_lgu_frac = 9'd139;
+      end
+      8'd116: begin
+        pil_lgu_frac = 9'd140;
+      end
+      8'd117: begin
+        pil_lgu_frac = 9'd141;
+      end
+      8'd118: begin
+        pil_lgu_frac = 9'd141;
+      end
+      8'd119: begin
+        pil_lgu_frac = 9'd142;
+      end
+      8'd120: begin
+        pil_lgu_frac = 9'd143;
+      end
+      8'd121: begin
+        pil_lgu_frac = 9'd144;
+      end
+      8'd122: begin
+        pil_lgu_frac = 9'd145;
+      end
+      8'd123: begin
+        pil_lgu_frac = 9'd146;
+      end
+      8'd124: begin
+        pil_lgu_frac = 9'd147;
+      end
+      8'd125: begin
+        pil_lgu_frac = 9'd148;
+      end
+      8'd126: begin
+        pil_lgu_frac = 9'd149;
+      end
+      8'd127: begin
+        pil_lgu_frac = 9'd150;
+      end
+      8'd128: begin
+        pil_lgu_frac = 9'd151;
+      end
+      8'd129: begin
+        pil_lgu_frac = 9'd152;
+      end
+      8'd130: begin
+        pil_lgu_frac = 9'd153;
+      end
+      8'd131: begin
+        pil_lgu_frac = 9'd154;
+      end
+      8'd132: begin
+        pil_lgu_frac = 9'd155;
+      end
+      8'd133: begin
+        pil_lgu_frac = 9'd156;
+      end
+      8'd134: begin
+        pil_lgu_frac = 9'd157;
+      end
+      8'd135: begin
+        pil_lgu_frac = 9'd158;
+      end
+      8'd136: begin
+        pil_lgu_frac = 9'd159;
+      end
+      8'd137: begin
+        pil_lgu_frac = 9'd160;
+      end
+      8'd138: begin
+        pil_lgu_frac = 9'd161;
+      end
+      8'd139: begin
+        pil_lgu_frac = 9'd162;
+      end
+      8'd140: begin
+        pil_lgu_frac = 9'd163;
+      end
+      8'd141: begin
+        pil_lgu_frac = 9'd163;
+      end
+      8'd142: begin
+        pil_lgu_frac = 9'd164;
+      end
+      8'd143: begin
+        pil_lgu_frac = 9'd165;
+      end
+      8'd144: begin
+        pil_lgu_frac = 9'd166;
+      end
+      8'd145: begin
+        pil_lgu_frac = 9'd167;
+      end
+      8'd146: begin
+        pil_lgu_frac = 9'd168;
+      end
+      8'd147: begin
+        pil_lgu_frac = 9'd169;
+      end
+      8'd148: begin
+        pil_lgu_frac = 9'd170;
+      end
+      8'd149: begin
+        pil_lgu_frac = 9'd171;
+      end
+      8'd150: begin
+        pil_lgu_frac = 9'd172;
+      end
+      8'd151: begin
+        pil_lgu_frac = 9'd173;
+      end
+      8'd152: begin
+        pil_lgu_frac = 9'd174;
+      end
+      8'd153: begin
+        pil_lgu_frac = 9'd174;
+      end
+      8'd154: begin
+        pil_lgu_frac = 9'd175;
+      end
+      8'd155: begin
+        pil_lgu_frac = 9'd176;
+      end
+      8'd156: begin
+        pil_lgu_frac = 9'd177;
+      end
+      8'd157: begin
+        pil_lgu_frac = 9'd178;
+      end
+      8'd158: begin
+        pil_lgu_frac = 9'd179;
+      end
+      8'd159: begin
+        pil_lgu_frac = 9'd180;
+      end
+      8'd160: begin
+        pil_lgu_frac = 9'd181;
+      end
+      8'd161: begin
+        pil_lgu_frac = 9'd182;
+      end
+      8'd162: begin
+        pil_lgu_frac = 9'd182;
+      end
+      8'd163: begin
+        pil_lgu_frac = 9'd183;
+      end
+      8'd164: begin
+        pil_lgu_frac = 9'd184;
+      end
+      8'd165: begin
+        pil_lgu_frac = 9'd185;
+      end
+      8'd166: begin
+        pil_lgu_frac = 9'd186;
+      end
+      8'd167: begin
+        pil_lgu_frac = 9'd187;
+      end
+      8'd168: begin
+        pil_lgu_frac = 9'd188;
+      end
+      8'd169: begin
+        pil_lgu_frac = 9'd189;
+      end
+      8'd170: begin
+        pil_lgu_frac = 9'd189;
+      end
+      8'd171: begin
+        pil_lgu_frac = 9'd190;
+      end
+      8'd172: begin
+        pil_lgu_frac = 9'd191;
+      end
+      8'd173: begin
+        pil_lgu_frac = 9'd192;
+      end
+      8'd174: begin
+        pil_lgu_frac = 9'd193;
+      end
+      8'd175: begin
+        pil_lgu_frac = 9'd194;
+      end
+      8'd176: begin
+        pil_lgu_frac = 9'd195;
+      end
+      8'd177: begin
+        pil_lgu_frac = 9'd195;
+      end
+      8'd178: begin
+        pil_lgu_frac = 9'd196;
+      end
+      8'd179: begin
+        pil_lgu_frac = 9'd197;
+      end
+      8'd180: begin
+        pil_lgu_frac = 9'd198;
+      end
+      8'd181: begin
+        pil_lgu_frac = 9'd199;
+      end
+      8'd182: begin
+        pil_lgu_frac = 9'd200;
+      end
+      8'd183: begin
+        pil_lgu_frac = 9'd201;
+      end
+      8'd184: begin
+        pil_lgu_frac = 9'd201;
+      end
+      8'd185: begin
+        pil_lgu_frac = 9'd202;
+      end
+      8'd186: begin
+        pil_lgu_frac = 9'd203;
+      end
+      8'd187: begin
+        pil_lgu_frac = 9'd204;
+      end
+      8'd188: begin
+        pil_lgu_frac = 9'd205;
+      end
+      8'd189: begin
+        pil_lgu_frac = 9'd206;
+      end
+      8'd190: begin
+        pil_lgu_frac = 9'd206;
+      end
+      8'd191: begin
+        pil_lgu_frac = 9'd207;
+      end
+      8'd192: begin
+        pil_lgu_frac = 9'd208;
+      end
+      8'd193: begin
+        pil_lgu_frac = 9'd209;
+      end
+      8'd194: begin
+        pil_lgu_frac = 9'd210;
+      end
+      8'd195: begin
+        pil_lgu_frac = 9'd210;
+      end
+      8'd196: begin
+        pil_lgu_frac = 9'd211;
+      end
+      8'd197: begin
+        pil_lgu_frac = 9'd212;
+      end
+      8'd198: begin
+        pil_lgu_frac = 9'd213;
+      end
+      8'd199: begin
+        pil_lgu_frac = 9'd214;
+      end
+      8'd200: begin
+        pil_lgu_frac = 9'd215;
+      end
+      8'd201: begin
+        pil_lgu_frac = 9'd215;
+      end
+      8'd202: begin
+        pil_lgu_frac = 9'd216;
+      end
+      8'd203: begin
+        pil_lgu_frac = 9'd217;
+      end
+      8'd204: begin
+        pil_lgu_frac = 9'd218;
+      end
+      8'd205: begin
+        pil_lgu_frac = 9'd219;
+      end
+      8'd206: begin
+        pil_lgu_frac = 9'd219;
+      end
+      8'd207: begin
+        pil_lgu_frac = 9'd220;
+      end
+      8'd208: begin
+        pil_lgu_frac = 9'd221;
+      end
+      8'd209: begin
+        pil_lgu_frac = 9'd222;
+      end
+      8'd210: begin
+        pil_lgu_frac = 9'd223;
+      end
+      8'd211: begin
+        pil_lgu_frac = 9'd223;
+      end
+      8'd212: begin
+        pil_lgu_frac = 9'd224;
+      end
+      8'd213: begin
+        pil_lgu_frac = 9'd225;
+      end
+      8'd214: begin
+        pil_lgu_frac = 9'd226;
+      end
+      8'd215: begin
+        pil_lgu_frac = 9'd226;
+      end
+      8'd216: begin
+        pil_lgu_frac = 9'd227;
+      end
+      8'd217: begin
+        pil_lgu_frac = 9'd228;
+      end
+      8'd218: begin
+        pil_lgu_frac = 9'd229;
+      end
+      8'd219: begin
+        pil_lgu_frac = 9'd230;
+      end
+      8'd220: begin
+        pil_lgu_frac = 9'd230;
+      end
+      8'd221: begin
+        pil_lgu_frac = 9'd231;
+      end
+      8'd222: begin
+        pil_lgu_frac = 9'd232;
+      end
+      8'd223: begin
+        pil_lgu_frac = 9'd233;
+      end
+      8'd224: begin
+        pil_lgu_frac = 9'd233;
+      end
+      8'd225: begin
+        pil_lgu_frac = 9'd234;
+      end
+      8'd226: begin
+        pil_lgu_frac = 9'd235;
+      end
+      8'd227: begin
+        pil_lgu_frac = 9'd236;
+      end
+      8'd228: begin
+        pil_lgu_frac = 9'd236;
+      end
+      8'd229: begin
+        pil_lgu_frac = 9'd237;
+      end
+      8'd230: begin
+        pil_lgu_frac = 9'd238;
+      end
+      8'd231: begin
+        pil_lgu_frac = 9'd239;
+      end
+      8'd232: begin
+        pil_lgu_frac = 9'd240;
+      end
+      8'd233: begin
+        pil_lgu_frac = 9'd240;
+      end
+      8'd234: begin
+        pil_lgu_frac = 9'd241;
+      end
+      8'd235: begin
+        pil_lgu_frac = 9'd242;
+      end
+      8'd236: begin
+        pil_lgu_frac = 9'd243;
+      end
+      8'd237: begin
+        pil_lgu_frac = 9'd243;
+      end
+      8'd238: begin
+        pil_lgu_frac = 9'd244;
+      end
+      8'd239: begin
+        pil_lgu_frac = 9'd245;
+      end
+      8'd240: begin
+        pil_lgu_frac = 9'd246;
+      end
+      8'd241: begin
+        pil_lgu_frac = 9'd246;
+      end
+      8'd242: begin
+        pil_lgu_frac = 9'd247;
+      end
+      8'd243: begin
+        pil_lgu_frac = 9'd248;
+      end
+      8'd244: begin
+        pil_lgu_frac = 9'd248;
+      end
+      8'd245: begin
+        pil_lgu_frac = 9'd249;
+      end
+      8'd246: begin
+        pil_lgu_frac = 9'd250;
+      end
+      8'd247: begin
+        pil_lgu_frac = 9'd251;
+      end
+      8'd248: begin
+        pil_lgu_frac = 9'd251;
+      end
+      8'd249: begin
+        pil_lgu_frac = 9'd252;
+      end
+      8'd250: begin
+        pil_lgu_frac = 9'd253;
+      end
+      8'd251: begin
+        pil_lgu_frac = 9'd254;
+      end
+      8'd252: begin
+        pil_lgu_frac = 9'd254;
+      end
+      8'd253: begin
+        pil_lgu_frac = 9'd255;
+      end
+      8'd254: begin
+        pil_lgu_frac = 9'd256;
+      end
+      8'd255: begin
+        pil_lgu_frac = 9'd256;
       end
     endcase
   end

@@ -3,7 +3,8 @@
 # gen_pil_tables.py : writes the pile-up correction tables
 # ============================================================================
 """Write rtl/mdt_pil_tab.v, the reciprocal, logarithm and k ln 2 tables of
-mdt_pil. Run from the repository root: python3 scripts/gen_pil_tables.py"""
+mdt_pil and the two log2 mantissa tables of the FIRST_PHOTON scaling bound.
+Run from the repository root: python3 scripts/gen_pil_tables.py"""
 
 import math
 import pathlib
@@ -12,12 +13,15 @@ INDEX_BITS = 7
 RECIP_FRAC = 20
 LOG_FRAC = 22
 LN2_ENTRIES = 12
+LG_INDEX_BITS = 8
 
 RECIP_W = 21
 RECIP_STEP_W = 13
 LOG_W = 22
 LOG_STEP_W = 15
 LN2_W = 25
+LGD_W = 8
+LGU_W = 9
 
 
 def recip_table():
@@ -36,6 +40,18 @@ def log_table():
 def ln2_table():
     return [math.floor(2 ** LOG_FRAC * k * math.log(2) + 0.5)
             for k in range(LN2_ENTRIES)]
+
+
+# Bound tables in exact integers: 256 log2(x / 256) lies in [k, k + 1) exactly
+# when 2^(k + 2048) <= x^256 < 2^(k + 2049)
+def lgd_table():
+    size = 1 << LG_INDEX_BITS
+    return [((size + m) ** size).bit_length() - 1 - 2048 for m in range(size)]
+
+
+def lgu_table():
+    size = 1 << LG_INDEX_BITS
+    return [((size + m + 1) ** size - 1).bit_length() - 2048 for m in range(size)]
 
 
 def check_width(values, width, name):
@@ -69,6 +85,8 @@ def main():
     recip = recip_table()
     log = log_table()
     ln2 = ln2_table()
+    lgd = lgd_table()
+    lgu = lgu_table()
     recip_step = [recip[i] - recip[i + 1] for i in range(size)]
     log_step = [log[j + 1] - log[j] for j in range(size)]
 
@@ -77,10 +95,14 @@ def main():
     check_width(log[:size], LOG_W, "log")
     check_width(log_step, LOG_STEP_W, "log step")
     check_width(ln2, LN2_W, "ln2")
+    check_width(lgd, LGD_W, "lgd")
+    check_width(lgu, LGU_W, "lgu")
 
     recip_rows = list(zip(recip[:size], recip_step))
     log_rows = list(zip(log[:size], log_step))
     ln2_rows = [(value,) for value in ln2]
+    lgd_rows = [(value,) for value in lgd]
+    lgu_rows = [(value,) for value in lgu]
 
     rule = "// " + "=" * 76
     sub = "-" * 74
@@ -97,7 +119,11 @@ module mdt_pil_tab (
     pil_log_value,
     pil_log_step,
     pil_ln2_index,
-    pil_ln2_value
+    pil_ln2_value,
+    pil_lgd_index,
+    pil_lgd_frac,
+    pil_lgu_index,
+    pil_lgu_frac
 );
 
   input wire [{INDEX_BITS - 1}:0] pil_recip_index;
@@ -108,6 +134,10 @@ module mdt_pil_tab (
   output reg [{LOG_STEP_W - 1}:0] pil_log_step;
   input wire [3:0] pil_ln2_index;
   output reg [{LN2_W - 1}:0] pil_ln2_value;
+  input wire [{LG_INDEX_BITS - 1}:0] pil_lgd_index;
+  output reg [{LGD_W - 1}:0] pil_lgd_frac;
+  input wire [{LG_INDEX_BITS - 1}:0] pil_lgu_index;
+  output reg [{LGU_W - 1}:0] pil_lgu_frac;
 
   // {sub}
   // Reciprocal: round(2^20 / (1 + i/128)) and its step to entry i+1
@@ -128,6 +158,20 @@ module mdt_pil_tab (
   // {sub}
   always @(*) begin
 {case_block("pil_ln2_index", [("pil_ln2_value", LN2_W)], ln2_rows, 4, False)}
+  end
+
+  // {sub}
+  // Bound mantissa, lower: floor(256 log2(1 + m/256))
+  // {sub}
+  always @(*) begin
+{case_block("pil_lgd_index", [("pil_lgd_frac", LGD_W)], lgd_rows, LG_INDEX_BITS, True)}
+  end
+
+  // {sub}
+  // Bound mantissa, upper: ceil(256 log2(1 + (m+1)/256))
+  // {sub}
+  always @(*) begin
+{case_block("pil_lgu_index", [("pil_lgu_frac", LGU_W)], lgu_rows, LG_INDEX_BITS, True)}
   end
 
 endmodule

@@ -3,15 +3,18 @@
 // ============================================================================
 
 module mdt_fir_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       pil_valid,
-    input logic [9:0] pil_sb,
-    input logic       fir_valid,
-    input logic [9:0] fir_sb,
-    input logic       fir_info_valid,
-    input logic       fir_coef_busy,
-    input logic       fir_tpl_take
+    input logic        clk,
+    input logic        rst_n,
+    input logic        pil_valid,
+    input logic [ 9:0] pil_sb,
+    input logic [49:0] pil_scale,
+    input logic        fir_valid,
+    input logic [ 9:0] fir_sb,
+    input logic [49:0] fir_scale,
+    input logic        fir_info_valid,
+    input logic [88:0] fir_info,
+    input logic        fir_coef_busy,
+    input logic        fir_tpl_take
 );
 
   localparam int SB_FIRST = 0;
@@ -62,7 +65,28 @@ module mdt_fir_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(fir_coef_busy && fir_tpl_take))
   else $error("TEST FAILED: coefficient and template squares collide (%m)");
 
-  always_comb length_ok = in_lengths.size() > 0 && in_lengths[0] == out_count + 1;
+  // --------------------------------------------------------------------------
+  // Job bounds and largest weight
+  // --------------------------------------------------------------------------
+  logic [49:0] in_scales[$];
+  logic        scale_ok;
+
+  a_scale_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> scale_ok)
+  else $error("TEST FAILED: fir_scale differs from the bounds its job entered with (%m)");
+
+  a_scale_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(fir_scale) |-> out_start)
+  else $error("TEST FAILED: fir_scale changed away from a first output (%m)");
+
+  a_cmax_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fir_info_valid |-> fir_info[88:73] <= 16'd32768)
+  else $error("TEST FAILED: fir_info C_max above 32,768 (%m)");
+
+  always_comb begin
+    length_ok = in_lengths.size() > 0 && in_lengths[0] == out_count + 1;
+    scale_ok  = in_scales.size() > 0 && in_scales[0] == fir_scale;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,7 +96,10 @@ module mdt_fir_chk (
       out_count  <= 0;
       out_sb_job <= '0;
       in_lengths.delete();
+      in_scales.delete();
     end else begin
+      if (in_start) in_scales.push_back(pil_scale);
+      if (out_start && in_scales.size() > 0) in_scales.pop_front();
       if (pil_valid) begin
         in_open  <= !in_end;
         in_count <= in_end ? 0 : (in_start ? 1 : in_count + 1);
@@ -94,9 +121,12 @@ bind mdt_fir mdt_fir_chk u_mdt_fir_chk (
     .rst_n         (rst_n),
     .pil_valid     (pil_valid),
     .pil_sb        (pil_sb),
+    .pil_scale     (pil_scale),
     .fir_valid     (fir_valid),
     .fir_sb        (fir_sb),
+    .fir_scale     (fir_scale),
     .fir_info_valid(fir_info_valid),
+    .fir_info      (fir_info),
     .fir_coef_busy (fir_coef_busy),
     .fir_tpl_take  (fir_tpl_take)
 );

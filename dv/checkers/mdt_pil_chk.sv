@@ -9,6 +9,7 @@ module mdt_pil_chk (
     input logic [ 9:0] lane_sb,
     input logic        pil_valid,
     input logic [ 9:0] pil_sb,
+    input logic [49:0] pil_scale,
     input logic        pil_info_valid,
     input logic        stage8_valid,
     input logic        stage15_valid,
@@ -22,6 +23,10 @@ module mdt_pil_chk (
   localparam int SB_LAST = 1;
   localparam int SB_JOB_LSB = 6;
   localparam logic [1:0] JOB_DATA = 2'd0;
+  localparam logic [1:0] JOB_TPL = 2'd1;
+  localparam logic [1:0] JOB_FLUSH = 2'd2;
+  localparam int DATA_FULL = 65535;
+  localparam int SCALE_LIM = 130816;
 
   // --------------------------------------------------------------------------
   // Job framing on both sides
@@ -67,6 +72,32 @@ module mdt_pil_chk (
   a_info_before_next :
   assert property (@(posedge clk) disable iff (!rst_n) out_data_end |-> pending_info == 0)
   else $error("TEST FAILED: pil_info missing before the next data job ended (%m)");
+
+  // --------------------------------------------------------------------------
+  // Job bounds
+  // --------------------------------------------------------------------------
+  wire [ 1:0] out_job = pil_sb[SB_JOB_LSB+:2];
+  wire [16:0] scale_max = pil_scale[44:28];
+  wire [ 4:0] scale_shift = pil_scale[49:45];
+
+  a_scale_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(pil_scale) |-> out_start)
+  else $error("TEST FAILED: pil_scale changed away from a first output (%m)");
+
+  a_scale_flush_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_start && out_job == JOB_FLUSH) |-> pil_scale == '0)
+  else $error("TEST FAILED: pil_scale of a flush job not zero (%m)");
+
+  a_scale_data_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_start && out_job == JOB_DATA) |-> (scale_max == DATA_FULL && scale_shift == '0))
+  else $error("TEST FAILED: pil_scale of a data job without full scale M (%m)");
+
+  a_scale_tpl_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_start && out_job == JOB_TPL) |-> (scale_max <= SCALE_LIM && scale_shift <= 5'd17))
+  else $error("TEST FAILED: pil_scale of a template job above the limit (%m)");
 
   // --------------------------------------------------------------------------
   // Datapath invariants, also proved by the pile-up formal run
@@ -128,6 +159,7 @@ bind mdt_pil mdt_pil_chk u_mdt_pil_chk (
     .lane_sb       (lane_sb),
     .pil_valid     (pil_valid),
     .pil_sb        (pil_sb),
+    .pil_scale     (pil_scale),
     .pil_info_valid(pil_info_valid),
     .stage8_valid  (pil_valid_pipe[8]),
     .stage15_valid (pil_valid_pipe[15]),

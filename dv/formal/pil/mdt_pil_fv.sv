@@ -9,6 +9,7 @@ module mdt_pil_fv (
     lane_data,
     lane_sb,
     lane_early,
+    lane_info,
     sch_snap
 );
 
@@ -22,6 +23,7 @@ module mdt_pil_fv (
   input logic [MDT_PIL_W-1:0] lane_data;
   input logic [MDT_SB_W-1:0] lane_sb;
   input logic [MDT_CNT_W-1:0] lane_early;
+  input logic [MDT_JINFO_W-1:0] lane_info;
   input logic [2*MDT_SNAP_W-1:0] sch_snap;
 
   // ==========================================================================
@@ -44,6 +46,7 @@ module mdt_pil_fv (
   logic pil_valid;
   logic [MDT_PIL_W-1:0] pil_data;
   logic [MDT_SB_W-1:0] pil_sb;
+  logic [MDT_XS_W-1:0] pil_scale;
   logic pil_info_valid;
   logic [MDT_PINFO_W-1:0] pil_info;
 
@@ -54,10 +57,12 @@ module mdt_pil_fv (
       .lane_data     (lane_data),
       .lane_sb       (lane_sb),
       .lane_early    (lane_early),
+      .lane_info     (lane_info),
       .sch_snap      (sch_snap),
       .pil_valid     (pil_valid),
       .pil_data      (pil_data),
       .pil_sb        (pil_sb),
+      .pil_scale     (pil_scale),
       .pil_info_valid(pil_info_valid),
       .pil_info      (pil_info)
   );

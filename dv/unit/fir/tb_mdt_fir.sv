@@ -21,10 +21,12 @@ module tb_mdt_fir;
   logic                          pil_valid = 1'b0;
   logic       [   MDT_PIL_W-1:0] pil_data = '0;
   logic       [    MDT_SB_W-1:0] pil_sb = '0;
+  logic       [    MDT_XS_W-1:0] pil_scale = '0;
   logic       [2*MDT_SNAP_W-1:0] sch_snap = '0;
   wire                           fir_valid;
   wire signed [  MDT_DATA_W-1:0] fir_data;
   wire        [    MDT_SB_W-1:0] fir_sb;
+  wire        [    MDT_XS_W-1:0] fir_scale;
   wire                           fir_info_valid;
   wire        [ MDT_FINFO_W-1:0] fir_info;
 
@@ -34,10 +36,12 @@ module tb_mdt_fir;
       .pil_valid     (pil_valid),
       .pil_data      (pil_data),
       .pil_sb        (pil_sb),
+      .pil_scale     (pil_scale),
       .sch_snap      (sch_snap),
       .fir_valid     (fir_valid),
       .fir_data      (fir_data),
       .fir_sb        (fir_sb),
+      .fir_scale     (fir_scale),
       .fir_info_valid(fir_info_valid),
       .fir_info      (fir_info)
   );
@@ -86,6 +90,7 @@ module tb_mdt_fir;
   typedef struct {
     longint x;
     logic [MDT_SB_W-1:0] sb;
+    logic [MDT_XS_W-1:0] scale;
   } in_t;
 
   typedef struct {
@@ -94,25 +99,28 @@ module tb_mdt_fir;
     int out_cycle;
     bit info;
     logic [MDT_FINFO_W-1:0] info_value;
+    logic [MDT_XS_W-1:0] scale;
   } out_t;
 
   in_t hist[$];
   out_t exp_out[$];
   bit sticky = 0;
-  longint tw1 = 0, tw2 = 0, tlen = 0;
-  longint acc_w1 = 0, acc_w2 = 0, acc_len = 0;
+  longint tw1 = 0, tw2 = 0, tlen = 0, tcmax = 0;
+  longint acc_w1 = 0, acc_w2 = 0, acc_len = 0, acc_cmax = 0;
   int tpl_index = 0;
   int saturated = 0;
   int outputs = 0;
   int infos = 0;
+  int scales = 0;
 
   function automatic logic [MDT_FINFO_W-1:0] pack_info(input longint w1, input longint w2,
-                                                       input longint len);
+                                                       input longint len, input longint cmax);
     logic [MDT_FINFO_W-1:0] v;
     v = '0;
-    v[MDT_FINFO_W1_LSB+:MDT_W1_W] = w1[MDT_W1_W-1:0];
-    v[MDT_FINFO_W2_LSB+:MDT_W2_W] = w2[MDT_W2_W-1:0];
-    v[MDT_FINFO_LEN_LSB+:MDT_TLEN_W] = len[MDT_TLEN_W-1:0];
+    v[23:0] = w1[23:0];
+    v[63:24] = w2[39:0];
+    v[72:64] = len[8:0];
+    v[88:73] = cmax[15:0];
     return v;
   endfunction
 
@@ -152,17 +160,21 @@ module tb_mdt_fir;
     sticky = y.sb[MDT_SB_ASAT];
     y.out_cycle = out_cycle;
     y.info = k.sb[MDT_SB_FIRST] && k.sb[MDT_SB_JOB_LSB+:2] == MDT_JOB_DATA;
+    y.scale = k.scale;
     if (coded[slot]) begin
-      y.info_value = pack_info(tw1, tw2, tlen);
+      y.info_value = pack_info(tw1, tw2, tlen, tcmax);
     end else begin
-      longint w1, w2;
-      w1 = 0;
-      w2 = 0;
+      longint w1, w2, cmax;
+      w1   = 0;
+      w2   = 0;
+      cmax = 0;
       for (int j = 0; j < MDT_TAPS; j++) begin
         w1 += coef[slot][j];
         w2 += coef[slot][j] * coef[slot][j];
+        if (coef[slot][j] > cmax) cmax = coef[slot][j];
+        if (-coef[slot][j] > cmax) cmax = -coef[slot][j];
       end
-      y.info_value = pack_info(w1, w2, MDT_TAPS);
+      y.info_value = pack_info(w1, w2, MDT_TAPS, cmax);
     end
     return y;
   endfunction
@@ -174,16 +186,20 @@ module tb_mdt_fir;
       acc_w1 = 0;
       acc_w2 = 0;
       acc_len = 0;
+      acc_cmax = 0;
       tpl_index = 0;
     end
     acc_w1 += s.x;
     acc_w2 += s.x * s.x;
+    if (s.x > acc_cmax) acc_cmax = s.x;
+    if (-s.x > acc_cmax) acc_cmax = -s.x;
     if (s.x != 0) acc_len = (tpl_index + 1 > 511) ? 511 : tpl_index + 1;
     tpl_index++;
     if (s.sb[MDT_SB_LAST]) begin
-      tw1  = acc_w1;
-      tw2  = acc_w2;
-      tlen = acc_len;
+      tw1   = acc_w1;
+      tw2   = acc_w2;
+      tlen  = acc_len;
+      tcmax = acc_cmax;
     end
   endfunction
 
@@ -216,12 +232,16 @@ module tb_mdt_fir;
       pil_valid = 1'b0;
       pil_data  = 16'($urandom);
       pil_sb    = 10'($urandom);
+      pil_scale = {$urandom, $urandom};
     end
     @(negedge clk);
     pil_valid = 1'b1;
     pil_data = data[15:0];
     pil_sb = sb;
+    // bounds of the job with its first sample, junk elsewhere
+    pil_scale = {$urandom, $urandom};
     s.sb = sb;
+    s.scale = sb[MDT_SB_FIRST] ? pil_scale : '0;
     s.x = (sb[MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL) ? longint'($signed(data[15:0])) :
         longint'(data[15:0]);
     model_template(s);
@@ -270,6 +290,10 @@ module tb_mdt_fir;
         fail($sformatf("fir_info_valid %b, model %b", fir_info_valid, y.info));
       if (y.info && fir_info !== y.info_value)
         fail($sformatf("fir_info %h, model %h", fir_info, y.info_value));
+      if (fir_sb[MDT_SB_FIRST]) begin
+        if (fir_scale !== y.scale) fail($sformatf("fir_scale %h, model %h", fir_scale, y.scale));
+        scales++;
+      end
       outputs++;
       infos += y.info;
     end else if (rst_n && fir_info_valid) begin
@@ -311,8 +335,9 @@ module tb_mdt_fir;
     wait_idle();
     repeat (20) @(posedge clk);
     if (outputs == 0) fail("no output checked");
-    $display("fir: %0d outputs and %0d weight summaries checked, %0d saturated", outputs, infos,
-             saturated);
+    $display("fir: %0d outputs, %0d weight summaries and %0d job bounds checked, %0d saturated",
+             outputs, infos, scales, saturated);
+    if (scales == 0) fail("no job bound checked");
     $display("TEST PASSED");
     $finish;
   end

@@ -153,6 +153,7 @@ task automatic case_reset();
   tw1 = 0;
   tw2 = 0;
   tlen = 0;
+  tcmax = 0;
   rst_n <= 1'b1;
   repeat (30) @(posedge clk);
   // CODED weights read zero after reset
@@ -165,6 +166,74 @@ task automatic case_reset();
   send_flush(2 * 255 + 16, 0);
 endtask
 
+// ----------------------------------------------------------------------------
+// Job bounds through the filter
+// ----------------------------------------------------------------------------
+// Jobs down to 21 samples back to back and with gaps, in both modes. A job's
+// bounds then enter while the previous job's are still queued. Below 21
+// samples the next job's coefficient sums would start before the weights of
+// the previous one leave.
+task automatic case_scale();
+  int lengths[] = '{21, 22, 31, 256, 21, 40, 512, 21, 21, 21};
+  random_taps(2048);
+  set_slot(0, 1'b0, 10, taps);
+  random_taps(2048);
+  set_slot(1, 1'b1, 0, taps);
+  for (int pass = 0; pass < 4; pass++) begin
+    gap_percent = (pass % 2) ? 40 : 0;
+    foreach (lengths[k]) begin
+      int slot;
+      slot = (pass < 2) ? 0 : 1;
+      if (k == 3 && slot == 1) begin
+        random_template(1 + $urandom_range(255), 1 + $urandom_range(32767), 256);
+        send_job(MDT_JOB_TPL, vq, slot, 0, 1'b0);
+      end else begin
+        random_data(lengths[k], 65535);
+        send_job(MDT_JOB_DATA, vq, slot, k, 1'b0);
+      end
+    end
+    send_flush(2 * 255 + 16, pass < 2 ? 0 : 1);
+  end
+endtask
+
+// largest absolute weight at the extremes of both modes
+task automatic case_cmax();
+  int sets[5][MDT_TAPS];
+  for (int j = 0; j < MDT_TAPS; j++) begin
+    sets[0][j] = 0;
+    sets[1][j] = (j == 9) ? -2048 : $urandom_range(100);
+    sets[2][j] = (j == 0) ? 2047 : -$urandom_range(2047);
+    sets[3][j] = (j == 15) ? -1 : 0;
+    sets[4][j] = $urandom_range(4095) - 2048;
+  end
+  for (int k = 0; k < 5; k++) begin
+    for (int j = 0; j < MDT_TAPS; j++) taps[j] = sets[k][j];
+    set_slot(k % 2, 1'b0, 8, taps);
+    random_data(256, 4095);
+    send_job(MDT_JOB_DATA, vq, k % 2, k, 1'b0);
+    send_flush(2 * 255 + 16, k % 2);
+  end
+  // CODED: -32,768, 32,767, all zero, one small sample
+  for (int k = 0; k < 5; k++) begin
+    set_slot(k % 2, 1'b1, 0, taps);
+    random_template(256, 1000, 256);
+    case (k)
+      0: vq[200] = 32768;
+      1: vq[3] = 32767;
+      2: foreach (vq[b]) vq[b] = 0;
+      3: begin
+        foreach (vq[b]) vq[b] = 0;
+        vq[255] = 65535;
+      end
+      default: ;
+    endcase
+    send_job(MDT_JOB_TPL, vq, k % 2, 0, 1'b0);
+    random_data(256, 65535);
+    send_job(MDT_JOB_DATA, vq, k % 2, k, 1'b0);
+    send_flush(2 * 255 + 16, k % 2);
+  end
+endtask
+
 task automatic run_case(input string name);
   case (name)
     "random": case_random();
@@ -174,6 +243,8 @@ task automatic run_case(input string name);
     "coded": case_coded();
     "template": case_template();
     "reset": case_reset();
+    "scale": case_scale();
+    "cmax": case_cmax();
     default: fail($sformatf("unknown case %s", name));
   endcase
 endtask

@@ -8,4 +8,4 @@ fir_SRCS := $(COMMON_RTL) rtl/mdt_fir.v dv/checkers/mdt_fir_chk.sv dv/unit/fir/t
 fir_DEPS := dv/unit/fir/tb_mdt_fir_cases.svh
 fir_FLAGS := -Idv/unit/fir
 
-TESTS += fir.random fir.boundary fir.flush fir.sat fir.coded fir.template fir.reset
+TESTS += fir.random fir.boundary fir.flush fir.sat fir.coded fir.template fir.reset fir.scale fir.cmax

@@ -24,10 +24,12 @@ module tb_mdt_pil;
   logic [   MDT_PIL_W-1:0] lane_data = '0;
   logic [    MDT_SB_W-1:0] lane_sb = '0;
   logic [   MDT_CNT_W-1:0] lane_early = '0;
+  logic [ MDT_JINFO_W-1:0] lane_info = '0;
   logic [2*MDT_SNAP_W-1:0] sch_snap = '0;
   wire                     pil_valid;
   wire  [   MDT_PIL_W-1:0] pil_data;
   wire  [    MDT_SB_W-1:0] pil_sb;
+  wire  [    MDT_XS_W-1:0] pil_scale;
   wire                     pil_info_valid;
   wire  [ MDT_PINFO_W-1:0] pil_info;
 
@@ -38,10 +40,12 @@ module tb_mdt_pil;
       .lane_data     (lane_data),
       .lane_sb       (lane_sb),
       .lane_early    (lane_early),
+      .lane_info     (lane_info),
       .sch_snap      (sch_snap),
       .pil_valid     (pil_valid),
       .pil_data      (pil_data),
       .pil_sb        (pil_sb),
+      .pil_scale     (pil_scale),
       .pil_info_valid(pil_info_valid),
       .pil_info      (pil_info)
   );
@@ -107,6 +111,87 @@ module tb_mdt_pil;
     return c;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Scaling bounds of a job, from the Interface Specification section 9.1
+  // --------------------------------------------------------------------------
+  localparam longint FULL = 65535;
+  localparam longint LIM = 130816;
+  localparam longint LN2_Q16 = 45427;
+  localparam longint SUM_MAX = (longint'(1) << 28) - 1;
+
+  function automatic void lg_split(input longint x, output int p, output int m);
+    p = 0;
+    for (int b = 0; b < 40; b++) if (x >= (longint'(1) << b)) p = b;
+    if (p <= 8) m = int'(x * (longint'(1) << (8 - p)) - 256);
+    else m = int'(x / (longint'(1) << (p - 8)) - 256);
+  endfunction
+
+  // lower bound of 256 log2 x, x >= 1
+  function automatic longint lgd(input longint x);
+    int p, m;
+    lg_split(x, p, m);
+    return 256 * p + longint'($floor(256.0 * $ln(1.0 + m / 256.0) / $ln(2.0)));
+  endfunction
+
+  // upper bound of 256 log2 x, lgu(0) = 0
+  function automatic longint lgu(input longint x);
+    int p, m;
+    if (x == 0) return 0;
+    lg_split(x, p, m);
+    return 256 * p + longint'($ceil(256.0 * $ln(1.0 + (m + 1) / 256.0) / $ln(2.0)));
+  endfunction
+
+  function automatic logic [MDT_XS_W-1:0] pack_scale(input longint sum, input longint max,
+                                                     input int shift);
+    logic [MDT_XS_W-1:0] v = '0;
+    v[27:0]  = sum[27:0];
+    v[44:28] = max[16:0];
+    v[49:45] = shift[4:0];
+    return v;
+  endfunction
+
+  // D1 below zero (more early shots than shots) counts as no armed shot
+  function automatic longint first_photon_sum(input longint shots, input longint early,
+                                              input longint accepted, input longint bin_count);
+    longint d1, d2, d2_floor, span, sum;
+    d1 = shots - early;
+    if (d1 < 0) d1 = 0;
+    d2 = d1 - accepted;
+    if (d2 < 0) d2 = 0;
+    d2_floor = (d2 < 1) ? 1 : d2;
+    span = lgu(d1) - lgd(d2_floor);
+    sum = ((16 * shots * span * LN2_Q16) >> 24) + 1 + 2 * bin_count;
+    if (d2 == 0) sum += FULL;
+    return sum;
+  endfunction
+
+  function automatic logic [MDT_XS_W-1:0] scale_model(
+      input logic [1:0] job, input bit fp, input longint shots, input longint early,
+      input longint accepted, input longint bin_count, input longint tmax, input longint tsum);
+    int shift;
+    longint sum;
+    if (job == MDT_JOB_DATA && fp)
+      return pack_scale(first_photon_sum(shots, early, accepted, bin_count), FULL, 0);
+    if (job == MDT_JOB_DATA) return pack_scale(16 * accepted, FULL, 0);
+    if (job != MDT_JOB_TPL) return '0;
+    shift = 0;
+    if (tmax != 0) for (int k = 0; k <= 17; k++) if ((tmax << k) <= LIM) shift = k;
+    sum = tsum << shift;
+    if (sum > SUM_MAX) sum = SUM_MAX;
+    return pack_scale(sum, tmax << shift, shift);
+  endfunction
+
+  function automatic logic [MDT_JINFO_W-1:0] data_info(input longint accepted);
+    return MDT_JINFO_W'(accepted);
+  endfunction
+
+  function automatic logic [MDT_JINFO_W-1:0] template_info(input longint tmax, input longint tsum);
+    logic [MDT_JINFO_W-1:0] v;
+    v[15:0]  = tmax[15:0];
+    v[39:16] = tsum[23:0];
+    return v;
+  endfunction
+
   function automatic real coates_float(input int h, input int d, input int shots);
     real c;
     c = -16.0 * shots * $ln(1.0 - real'(h) / real'(d));
@@ -144,6 +229,8 @@ module tb_mdt_pil;
     int h;
     int d;
     int shots;
+    logic [MDT_XS_W-1:0] scale;
+    bit first_photon;
   } out_t;
 
   typedef struct {
@@ -158,6 +245,12 @@ module tb_mdt_pil;
   int worst_h = 0, worst_d = 0, worst_s = 0;
   longint measured = 0;
   int info_seen = 0;
+  int scales_seen = 0;
+  int bounds_seen = 0;
+  int fp_bounds_seen = 0;
+  longint bound_slack_min = -1;
+  real bound_ratio_max = 0.0;
+  longint acc_extra = 0;
   int worst_info_delay = 0;
   bit check_bitexact = 1'b1;
 
@@ -280,7 +373,7 @@ module tb_mdt_pil;
 
   // inputs change on the falling edge, so the DUT sees them at the next rising edge
   task automatic drive_sample(input int data, input logic [MDT_SB_W-1:0] sb, input int early,
-                              input out_t expected);
+                              input logic [MDT_JINFO_W-1:0] info, input out_t expected);
     // a reset in the middle of a job ends the job at the driver
     if (drive_stop) return;
     while (gap_percent > 0 && $urandom_range(
@@ -291,6 +384,7 @@ module tb_mdt_pil;
       lane_data  = 16'($urandom);
       lane_sb    = 10'($urandom);
       lane_early = 12'($urandom);
+      lane_info  = {$urandom, $urandom};
     end
     @(negedge clk);
     if (drive_stop) return;
@@ -298,6 +392,7 @@ module tb_mdt_pil;
     lane_data  = data[15:0];
     lane_sb    = sb;
     lane_early = sb[MDT_SB_FIRST] ? early[11:0] : 12'($urandom);
+    lane_info  = sb[MDT_SB_FIRST] ? info : {$urandom, $urandom};
     expected.sb = sb | expected.sb;
     expected.in_cycle = cycle;
     last_in_cycle = cycle;
@@ -310,6 +405,8 @@ module tb_mdt_pil;
   task automatic send_channel(input int h[$], input int slot, input int chan, input int early);
     int base, size, shots, n;
     bit fp;
+    longint accepted;
+    logic [MDT_XS_W-1:0] scale;
     info_t expected_info;
     base = slot * MDT_SNAP_W;
     size = sch_snap[base+MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
@@ -317,6 +414,10 @@ module tb_mdt_pil;
     shots = sch_snap[base+MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W];
     n = h.size();
     model_channel(h, size, fp, shots, early, chan, slot[0]);
+    accepted = acc_extra;
+    foreach (h[b]) accepted += h[b];
+    if (accepted > (longint'(1) << 23) - 1) accepted = (longint'(1) << 23) - 1;
+    scale = scale_model(MDT_JOB_DATA, fp, shots, early, accepted, n, 0, 0);
     for (int b = 0; b < n; b++) begin
       out_t x;
       x.data = m_out[b];
@@ -327,8 +428,10 @@ module tb_mdt_pil;
       x.d = m_e[b];
       x.shots = shots;
       x.reference = x.measure ? coates_float(h[b], m_e[b], shots) : 0.0;
+      x.scale = scale;
+      x.first_photon = fp;
       drive_sample(h[b], make_sb(b == 0, b == n - 1, chan, MDT_JOB_DATA, slot[0], in_asat), early,
-                   x);
+                   data_info(accepted), x);
     end
     expected_info.info = m_info;
     expected_info.last_cycle = last_in_cycle;
@@ -336,24 +439,52 @@ module tb_mdt_pil;
   endtask
 
   // template or flush job: passes unchanged
+  int tpl_values[$];
+
   task automatic send_pass(input logic [1:0] job, input int n, input int slot);
+    longint tmax, tsum;
+    logic [MDT_JINFO_W-1:0] info;
+    tpl_values.delete();
+    tmax = 0;
+    tsum = 0;
+    for (int b = 0; b < n; b++) begin
+      int value, magnitude;
+      value = (job == MDT_JOB_TPL && b < 256) ? int'($urandom) & 'hFFFF : 0;
+      magnitude = (value >= 32768) ? 65536 - value : value;
+      if (magnitude > tmax) tmax = magnitude;
+      tsum += magnitude;
+      tpl_values.push_back(value);
+    end
+    info = (job == MDT_JOB_TPL) ? template_info(tmax, tsum) : {$urandom, $urandom};
+    send_values(job, slot, info, scale_model(job, 0, 0, 0, 0, 0, tmax, tsum));
+  endtask
+
+  // the samples of tpl_values as one template or flush job
+  task automatic send_values(input logic [1:0] job, input int slot,
+                             input logic [MDT_JINFO_W-1:0] info, input logic [MDT_XS_W-1:0] scale);
+    int n;
+    n = tpl_values.size();
     for (int b = 0; b < n; b++) begin
       out_t x;
-      int   value;
-      value = (job == MDT_JOB_TPL && b < 256) ? int'($urandom) & 'hFFFF : 0;
-      x.data = value;
+      x.data = tpl_values[b];
       x.sb = '0;
       x.measure = 0;
-      drive_sample(value, make_sb(b == 0, b == n - 1, 0, job, slot[0], in_asat), 0, x);
+      x.scale = scale;
+      x.first_photon = 0;
+      drive_sample(tpl_values[b], make_sb(b == 0, b == n - 1, 0, job, slot[0], in_asat), 0, info,
+                   x);
     end
   endtask
 
   // --------------------------------------------------------------------------
   // Monitor
   // --------------------------------------------------------------------------
-  int data_mismatch_limit = 10;
+  longint job_sum = 0;
+  longint job_bound = 0;
+  bit job_fp = 0;
 
   always @(posedge clk) begin
+    if (!rst_n) job_sum <= 0;
     if (rst_n && pil_valid) begin
       out_t x;
       if (exp_out.size() == 0) fail("output sample with none expected");
@@ -361,6 +492,45 @@ module tb_mdt_pil;
       if (cycle - x.in_cycle != LATENCY)
         fail($sformatf("latency %0d, expected %0d", cycle - x.in_cycle, LATENCY));
       if (pil_sb !== x.sb) fail($sformatf("side-band %h, expected %h", pil_sb, x.sb));
+      if (pil_sb[MDT_SB_FIRST]) begin
+        if (pil_scale !== x.scale)
+          fail($sformatf(
+               "pil_scale S %0d M %0d e %0d, model S %0d M %0d e %0d (job %0d)",
+               pil_scale[27:0],
+               pil_scale[44:28],
+               pil_scale[49:45],
+               x.scale[27:0],
+               x.scale[44:28],
+               x.scale[49:45],
+               pil_sb[MDT_SB_JOB_LSB+:2]
+               ));
+        scales_seen++;
+        job_bound = x.scale[27:0];
+        job_fp = x.first_photon;
+      end
+      // S bounds the sum of the outputs of a data job
+      if (pil_sb[MDT_SB_JOB_LSB+:2] == MDT_JOB_DATA) begin
+        longint sum;
+        sum = (pil_sb[MDT_SB_FIRST] ? 0 : job_sum) + pil_data;
+        job_sum <= sum;
+        if (pil_sb[MDT_SB_LAST]) begin
+          bounds_seen++;
+          if (sum > job_bound)
+            fail($sformatf(
+                 "output sum %0d of channel %0d exceeds the bound S %0d",
+                 sum,
+                 pil_sb[MDT_SB_CHAN_LSB+:MDT_CHAN_W],
+                 job_bound
+                 ));
+          if (job_fp) begin
+            fp_bounds_seen++;
+            if (bound_slack_min < 0 || job_bound - sum < bound_slack_min)
+              bound_slack_min = job_bound - sum;
+            if (real'(sum) / real'(job_bound) > bound_ratio_max)
+              bound_ratio_max = real'(sum) / real'(job_bound);
+          end
+        end
+      end
       if (x.measure) begin
         real err;
         err = real'(pil_data) - x.reference;
@@ -493,6 +663,15 @@ module tb_mdt_pil;
              worst_error, worst_h, worst_d, worst_s);
     $display("pil: %0d summaries checked, latest %0d cycles after the last sample", info_seen,
              worst_info_delay);
+    $display("pil: %0d job bounds checked, %0d channel sums within S", scales_seen, bounds_seen);
+    if (fp_bounds_seen > 0)
+      $display(
+          "pil: %0d FIRST_PHOTON sums, least slack %0d, largest sum/S %f",
+          fp_bounds_seen,
+          bound_slack_min,
+          bound_ratio_max
+      );
+    if (scales_seen == 0) fail("no job bound checked");
     $display("TEST PASSED");
     $finish;
   end

@@ -331,6 +331,7 @@ task automatic reset_in_channel(input int cut, input int hold, input int size, i
     lane_data  = 16'($urandom);
     lane_sb    = make_sb(k == 0, 1'b0, $urandom_range(15), MDT_JOB_DATA, chan % 2, 1'b0);
     lane_early = 12'($urandom);
+    lane_info  = {$urandom, $urandom};
   end
   @(negedge clk);
   lane_valid = 1'b0;
@@ -367,6 +368,177 @@ task automatic case_reset_mid();
   end
 endtask
 
+// ----------------------------------------------------------------------------
+// Job bounds of every job type
+// ----------------------------------------------------------------------------
+// template samples with largest magnitude tmax, sent as one template job
+task automatic send_template(input int tmax, input int length, input int n, input int slot);
+  longint tsum;
+  int top;
+  tpl_values.delete();
+  tsum = 0;
+  top  = (length > 0) ? $urandom_range(length - 1) : 0;
+  for (int b = 0; b < n; b++) begin
+    int magnitude, value;
+    magnitude = (b >= length) ? 0 : (b == top) ? tmax : $urandom_range(tmax);
+    if (magnitude == 32768 || $urandom_range(1)) value = (65536 - magnitude) & 'hFFFF;
+    else value = magnitude;
+    tsum += magnitude;
+    tpl_values.push_back(value);
+  end
+  send_values(MDT_JOB_TPL, slot, template_info(tmax, tsum), scale_model(
+              MDT_JOB_TPL, 0, 0, 0, 0, 0, tmax, tsum));
+endtask
+
+task automatic case_scale();
+  int tmaxes[] = '{0, 1, 32767, 32768, 2, 255, 256, 511, 16384, 16383};
+  int size, n, shots, early;
+  gap_percent = 10;
+
+  // MULTI_EVENT, accepted counts up to the largest
+  for (int k = 0; k < 12; k++) begin
+    size = k % 4;
+    n = 256 << size;
+    set_slot(k % 2, size, 1'b0, 1 + $urandom_range(4094));
+    hq.delete();
+    for (int b = 0; b < n; b++) hq.push_back($urandom_range(k % 3 == 0 ? 4095 : 20));
+    acc_extra = (k == 0) ? 0 : (k == 1) ? (longint'(1) << 23) : longint'($urandom_range(1 << 22));
+    send_channel(hq, k % 2, k, $urandom_range(4095));
+  end
+
+  // FIRST_PHOTON, random D1 and A, D2 = 0 included
+  for (int k = 0; k < 40; k++) begin
+    size = $urandom_range(3);
+    n = 256 << size;
+    shots = 1 + $urandom_range(4094);
+    early = $urandom_range(shots);
+    set_slot(k % 2, size, 1'b1, shots);
+    make_descent(n, shots - early);
+    acc_extra = (k % 4 == 0) ? longint'($urandom_range(shots)) : 0;
+    send_channel(hq, k % 2, k % 16, early);
+  end
+
+  // every table entry: D1 = 1 to 600 with D2 = D1 - D1/2, and D2 = 256 to 511
+  // at D1 = 4,095; dark histograms, since only A enters the bound
+  gap_percent = 0;
+  set_slot(0, MDT_SIZE_256, 1'b1, 4095);
+  hq.delete();
+  for (int b = 0; b < 256; b++) hq.push_back(0);
+  for (int d1 = 1; d1 <= 600; d1++) begin
+    acc_extra = d1 / 2;
+    send_channel(hq, 0, d1 % 16, 4095 - d1);
+  end
+  for (int d2 = 256; d2 < 512; d2++) begin
+    acc_extra = 4095 - d2;
+    send_channel(hq, 0, d2 % 16, 0);
+  end
+  gap_percent = 10;
+
+  // D1 = 0 and D1 = 1, dark and with one photon
+  for (int k = 0; k < 4; k++) begin
+    shots = (k < 2) ? 4095 : 1 + $urandom_range(4094);
+    set_slot(k % 2, MDT_SIZE_256, 1'b1, shots);
+    hq.delete();
+    for (int b = 0; b < 256; b++) hq.push_back(0);
+    acc_extra = 0;
+    send_channel(hq, k % 2, 1, shots);
+    send_channel(hq, k % 2, 2, shots - 1);
+    hq[17+k] = 1;
+    send_channel(hq, k % 2, 3, shots - 1);
+  end
+
+  // every one of 4,095 shots used in the first segment
+  for (size = 0; size < 4; size++) begin
+    int left;
+    n = 256 << size;
+    set_slot(size % 2, size, 1'b1, 4095);
+    hq.delete();
+    left = 4095;
+    for (int b = 0; b < n; b++) begin
+      int h;
+      h = 0;
+      if (b < 16 << size && left > 0)
+        h = (b == (16 << size) - 1) ? left : $urandom_range((left / 4 < 1) ? 1 : left / 4);
+      if (h > left) h = left;
+      hq.push_back(h);
+      left -= h;
+    end
+    send_channel(hq, size % 2, 4 + size, 0);
+    // all shots armed, no photon
+    hq.delete();
+    for (int b = 0; b < n; b++) hq.push_back(0);
+    send_channel(hq, size % 2, 8 + size, 0);
+  end
+
+  // template jobs, then flush jobs with junk job information
+  foreach (tmaxes[k]) begin
+    size = k % 4;
+    n = 256 << size;
+    set_slot(k % 2, size, 1'b0, 100);
+    send_template(tmaxes[k], (k == 5) ? 1 : 256, n, k % 2);
+  end
+  for (int k = 0; k < 20; k++) begin
+    int tmax;
+    tmax = 1 + $urandom_range(32767);
+    send_template(tmax, 1 + $urandom_range(255), 256, k % 2);
+  end
+  tpl_values.delete();
+  for (int b = 0; b < 256; b++) tpl_values.push_back(b & 7);
+  // statistics past any template of 256 samples: TSUM above 256 TMAX
+  send_values(MDT_JOB_TPL, 0, template_info(1, (1 << 24) - 1), scale_model(
+              MDT_JOB_TPL, 0, 0, 0, 0, 0, 1, (1 << 24) - 1));
+  send_values(MDT_JOB_TPL, 1, template_info(32768, (1 << 24) - 1), scale_model(
+              MDT_JOB_TPL, 0, 0, 0, 0, 0, 32768, (1 << 24) - 1));
+  send_pass(MDT_JOB_FLUSH, 2 * 255 + 16, 0);
+  send_pass(MDT_JOB_FLUSH, 2 * 255 + 16, 1);
+  acc_extra = 0;
+endtask
+
+// ----------------------------------------------------------------------------
+// The FIRST_PHOTON bound against the sum of the outputs
+// ----------------------------------------------------------------------------
+// Styles: 0 one count a bin (rounding of small outputs), 1 up to three counts,
+// 2 D - h = 1 in bin 0 then a clamp, 3 saturating bins, 4 random descent,
+// 5 high ambient up to a clamp.
+task automatic case_bound();
+  watchdog = 8000000;
+  for (int k = 0; k < 3000; k++) begin
+    int size, n, shots, early, style, d;
+    size = (k % 8 == 7) ? $urandom_range(3) : 0;
+    n = 256 << size;
+    shots = (k % 3 == 0) ? 4095 : 1 + $urandom_range(4094);
+    early = (k % 4 == 0) ? $urandom_range(shots / 2) : 0;
+    style = k % 6;
+    set_slot(k % 2, size, 1'b1, shots);
+    d = shots - early;
+    if (style == 4) begin
+      make_descent(n, d);
+    end else begin
+      hq.delete();
+      for (int b = 0; b < n; b++) begin
+        int h;
+        h = 0;
+        if (d > 0) begin
+          case (style)
+            0: h = (d > 1) ? 1 : 0;
+            1: h = (d > 4) ? $urandom_range(3) : 0;
+            2: h = (b == 0) ? d - 1 : ($urandom_range(15) == 0) ? 1 : 0;
+            3:
+            h = ($urandom_range(19) == 0) ? (3 * d) / 4 + $urandom_range(d / 4) : $urandom_range(1);
+            default: h = 1 + $urandom_range(d / 20 + 1);
+          endcase
+        end
+        if (h > d) h = (d > 0) ? d : 0;
+        hq.push_back(h);
+        d -= h;
+      end
+    end
+    acc_extra = ($urandom_range(3) == 0) ? longint'($urandom_range(64)) : 0;
+    send_channel(hq, k % 2, k % 16, early);
+  end
+  acc_extra = 0;
+endtask
+
 task automatic run_case(input string name);
   case (name)
     "sweep": case_sweep();
@@ -381,6 +553,8 @@ task automatic run_case(input string name);
     "b2b": case_b2b();
     "reset": case_reset();
     "reset_mid": case_reset_mid();
+    "scale": case_scale();
+    "bound": case_bound();
     default: fail($sformatf("unknown case %s", name));
   endcase
 endtask

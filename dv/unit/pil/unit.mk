@@ -10,7 +10,7 @@ pil_DEPS := dv/unit/pil/tb_mdt_pil_cases.svh
 pil_FLAGS := -Idv/unit/pil
 
 TESTS += pil.sweep pil.dr8 pil.clamp pil.dead pil.bg pil.nobg pil.hsat pil.multi \
-         pil.pass pil.b2b pil.reset pil.reset_mid
+         pil.pass pil.b2b pil.reset pil.reset_mid pil.scale pil.bound
 
 formal-pil:
 	cd dv/formal/pil && for t in prove cover; do \
