@@ -9,6 +9,7 @@ module mdt_lane (
     lane_data,
     lane_sb,
     lane_early,
+    lane_info,
     sch_snap,
     pk_rec_valid,
     pk_rec_data,
@@ -25,6 +26,7 @@ module mdt_lane (
   input wire [MDT_PIL_W-1:0] lane_data;
   input wire [MDT_SB_W-1:0] lane_sb;
   input wire [MDT_CNT_W-1:0] lane_early;
+  input wire [MDT_JINFO_W-1:0] lane_info;
   input wire [2*MDT_SNAP_W-1:0] sch_snap;
   output wire pk_rec_valid;
   output wire [MDT_REC_W-1:0] pk_rec_data;
@@ -36,12 +38,14 @@ module mdt_lane (
   wire pil_valid;
   wire [MDT_PIL_W-1:0] pil_data;
   wire [MDT_SB_W-1:0] pil_sb;
+  wire [MDT_XS_W-1:0] pil_scale;
   wire pil_info_valid;
   wire [MDT_PINFO_W-1:0] pil_info;
 
   wire fir_valid;
   wire [MDT_DATA_W-1:0] fir_data;
   wire [MDT_SB_W-1:0] fir_sb;
+  wire [MDT_XS_W-1:0] fir_scale;
   wire fir_info_valid;
   wire [MDT_FINFO_W-1:0] fir_info;
 
@@ -69,10 +73,12 @@ module mdt_lane (
       .lane_data     (lane_data),
       .lane_sb       (lane_sb),
       .lane_early    (lane_early),
+      .lane_info     (lane_info),
       .sch_snap      (sch_snap),
       .pil_valid     (pil_valid),
       .pil_data      (pil_data),
       .pil_sb        (pil_sb),
+      .pil_scale     (pil_scale),
       .pil_info_valid(pil_info_valid),
       .pil_info      (pil_info)
   );
@@ -86,10 +92,12 @@ module mdt_lane (
       .pil_valid     (pil_valid),
       .pil_data      (pil_data),
       .pil_sb        (pil_sb),
+      .pil_scale     (pil_scale),
       .sch_snap      (sch_snap),
       .fir_valid     (fir_valid),
       .fir_data      (fir_data),
       .fir_sb        (fir_sb),
+      .fir_scale     (fir_scale),
       .fir_info_valid(fir_info_valid),
       .fir_info      (fir_info)
   );

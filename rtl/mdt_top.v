@@ -407,6 +407,7 @@ module mdt_top (
           .lane_data   (sch_lane_data[lane*MDT_PIL_W+:MDT_PIL_W]),
           .lane_sb     (sch_lane_sb[lane*MDT_SB_W+:MDT_SB_W]),
           .lane_early  (sch_lane_early[lane*MDT_CNT_W+:MDT_CNT_W]),
+          .lane_info   (sch_lane_info[lane*MDT_JINFO_W+:MDT_JINFO_W]),
           .sch_snap    (sch_snap),
           .pk_rec_valid(pk_rec_valid[lane]),
           .pk_rec_data (pk_rec_data[lane*MDT_REC_W+:MDT_REC_W]),
