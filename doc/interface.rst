@@ -428,7 +428,8 @@ segment under the filter window (S in MULTI_EVENT mode). F is the response
 to CFG_PK_MIN photons on the largest coefficient. It keeps single ambient
 photons out where the expected count under the window is near zero, because
 the k-sigma term is a Gaussian approximation that fails there. CFG_PK_MIN = 0
-disables it (F = 0). The SNR of an echo is (c0 - 16 G b W1) / max(16 G
+disables it: the threshold is then the first term alone, and the SNR
+denominator is the sigma term. The SNR of an echo is (c0 - 16 G b W1) / max(16 G
 sqrt(b W2 S / D_s), F), so no SNR is reported from a sigma below the floor.
 
 Of two maxima closer than CFG_PK_SEP bins the smaller is removed, whether or

@@ -28,7 +28,8 @@ mdt_ffw      mdt_ffw, mdt_sdf_core, mdt_sdf_bf, mdt_sdf_tw, mdt_sdf_dly,
              mdt_twiddle_rom (generated)
 mdt_xsp      mdt_xsp
 mdt_fiv      mdt_fiv
-mdt_pk       mdt_pk, mdt_pk_thr, mdt_sqrt, mdt_div (common)
+mdt_pk       mdt_pk, mdt_pk_thr, mdt_pk_cand, mdt_pk_rec, mdt_sqrt, mdt_div
+             (common)
 mdt_wr       mdt_wr
 mdt_reg      mdt_reg, mdt_reg_stat
 lane         mdt_lane
@@ -295,7 +296,8 @@ cycles after the last sample of a data job has left. ``mdt_fir`` gives the
 output of sample k 10 cycles after sample k + 15 is taken. ``pil_info`` must
 reach ``mdt_pk`` at least 120 cycles before the channel's first data sample.
 ``mdt_pk`` holds a channel's records until its last sample has passed, and the
-last record leaves at most 31 cycles later.
+last record leaves at most 39 cycles later. At most three gains wait in
+``mdt_pk``.
 
 The channel summary ``pil_info`` has these fields.
 
