@@ -386,7 +386,7 @@ order. Let H_0 = 0 and H_i the least integer H >= 0 with min(S, M 2^i) <=
 LIM 2^H. Forward stage i halves its output when H_i > H_(i-1), so no stage
 halves twice, and the job's forward exponent is H_n. A template job's
 spectrum is stored with its S, M, e and forward exponent, named S_t, M_t,
-e_t and H_t below, and with its peak T_pk, the largest |re| + |im| over the
+e_t and H_t below, and with its peak T_pk, the largest abs(re) + abs(im) over the
 stored (conjugated) spectrum samples.
 
 For a data job with bounds S and M and forward exponent H_x, let P = S

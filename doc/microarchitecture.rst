@@ -237,10 +237,13 @@ section 9.1: S in bits 27:0, M in bits 44:28 and the template shift e in bits
 49:45 (zero for data jobs), and are valid in the cycle of their unit's first
 output sample of the job (zero for flush jobs). ``ffw_gain_valid`` pulses
 once per data job, in job order, with the job's gain exponent g (0 in PULSE
-mode, where ``mdt_pk`` uses -CFG_FIR_SHIFT), no later than the job's first
-sample enters ``mdt_fiv``. The gain depends on the peak of the stored
-template spectrum, which is known only when the template job's last sample
-has passed ``mdt_xsp``.
+mode, where ``mdt_pk`` uses -CFG_FIR_SHIFT), in the cycle after the job's
+first sample enters ``mdt_ffw`` or, for a CODED data job with AUTO set, four
+cycles after that sample leaves ``mdt_ffw``, because the gain depends on the
+peak of the stored template spectrum, which is known only when the template
+spectrum has left ``mdt_ffw``. ``ffw_plan`` and ``xsp_plan`` carry a data
+job's inverse halving mask (bits 10:0) and product shift (bits 16:11) to
+``mdt_xsp`` and ``mdt_fiv`` with the job's samples.
 
 .. code-block:: verilog
 
@@ -263,16 +266,18 @@ has passed ``mdt_xsp``.
    input  fir_valid; input [MDT_DATA_W-1:0] fir_data; input [MDT_SB_W-1:0] fir_sb;
    input  [MDT_XS_W-1:0] fir_scale; input [2*MDT_SNAP_W-1:0] sch_snap;
    output ffw_valid; output [MDT_DATA_W-1:0] ffw_re, ffw_im; output [MDT_SB_W-1:0] ffw_sb;
+   output [MDT_PLAN_W-1:0] ffw_plan;
    output ffw_gain_valid; output signed [MDT_GAIN_W-1:0] ffw_gain;
 
    // mdt_xsp (parameter MAX_BINS)
    input  ffw_valid; input [MDT_DATA_W-1:0] ffw_re, ffw_im; input [MDT_SB_W-1:0] ffw_sb;
-   input  [2*MDT_SNAP_W-1:0] sch_snap;
+   input  [MDT_PLAN_W-1:0] ffw_plan; input [2*MDT_SNAP_W-1:0] sch_snap;
    output xsp_valid; output [MDT_IDATA_W-1:0] xsp_re, xsp_im; output [MDT_SB_W-1:0] xsp_sb;
+   output [MDT_PLAN_W-1:0] xsp_plan;
 
    // mdt_fiv (parameter MAX_BINS)
    input  xsp_valid; input [MDT_IDATA_W-1:0] xsp_re, xsp_im; input [MDT_SB_W-1:0] xsp_sb;
-   input  [2*MDT_SNAP_W-1:0] sch_snap;
+   input  [MDT_PLAN_W-1:0] xsp_plan; input [2*MDT_SNAP_W-1:0] sch_snap;
    output fiv_valid; output [MDT_DATA_W-1:0] fiv_data; output [MDT_SB_W-1:0] fiv_sb;
 
    // mdt_pk (parameter MAX_BINS)

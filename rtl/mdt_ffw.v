@@ -8,11 +8,15 @@ module mdt_ffw (
     fir_valid,
     fir_data,
     fir_sb,
+    fir_scale,
     sch_snap,
     ffw_valid,
     ffw_re,
     ffw_im,
-    ffw_sb
+    ffw_sb,
+    ffw_plan,
+    ffw_gain_valid,
+    ffw_gain
 );
 
   `include "mdt_defs.vh"
@@ -21,44 +25,75 @@ module mdt_ffw (
 
   localparam DW = MDT_DATA_W;
   localparam SW = MDT_SB_W;
-  localparam TPL_GAIN = 2;
+  localparam NW = MDT_STAGES;
+  localparam TAG_W = 3;
+  localparam TAGS = 1 << TAG_W;
+  localparam CSW = SW + TAG_W;
+  localparam SHIFT_W = 6;
+  localparam PLAN_W = NW + SHIFT_W;
+  localparam SH_W = MDT_XS_TSHIFT_W;
+  localparam WIDE_W = DW + (1 << SH_W) - 1;
+  localparam [SH_W-1:0] AUTO_OFF_TSHIFT = 2;
 
   input wire clk;
   input wire rst_n;
   input wire fir_valid;
   input wire [DW-1:0] fir_data;
   input wire [SW-1:0] fir_sb;
+  input wire [MDT_XS_W-1:0] fir_scale;
   input wire [2*MDT_SNAP_W-1:0] sch_snap;
   output wire ffw_valid;
   output wire [DW-1:0] ffw_re;
   output wire [DW-1:0] ffw_im;
   output wire [SW-1:0] ffw_sb;
+  output wire [PLAN_W-1:0] ffw_plan;
+  output wire ffw_gain_valid;
+  output wire [MDT_GAIN_W-1:0] ffw_gain;
 
   // --------------------------------------------------------------------------
-  // Input register, template gain
+  // Job settings and tag
   // --------------------------------------------------------------------------
   wire in_first = fir_sb[MDT_SB_FIRST];
+  wire start = fir_valid & in_first;
   wire [MDT_SNAP_W-1:0] snap_sel = fir_sb[MDT_SB_SNAP] ? sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] :
                                                          sch_snap[MDT_SNAP_W-1:0];
+  wire snap_coded = snap_sel[MDT_CFG_MODE_LSB+MDT_MODE_CODED];
+  wire snap_auto = snap_sel[MDT_CFG_AUTO];
+  wire [SH_W-1:0] snap_tshift = snap_auto ? fir_scale[MDT_XS_TSHIFT_LSB+:SH_W] : AUTO_OFF_TSHIFT;
+
   reg cfg_coded;
-  wire cur_coded = (fir_valid & in_first) ? snap_sel[MDT_CFG_MODE_LSB+MDT_MODE_CODED] : cfg_coded;
+  reg [SH_W-1:0] cfg_tshift;
+  reg [TAG_W-1:0] tag_q;
+
+  wire cur_coded = start ? snap_coded : cfg_coded;
+  wire [SH_W-1:0] cur_tshift = start ? snap_tshift : cfg_tshift;
+  wire [TAG_W-1:0] cur_tag = start ? tag_q + 1'b1 : tag_q;
   wire in_tpl = cur_coded & (fir_sb[MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL);
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cfg_coded <= 1'b0;
-    else if (fir_valid & in_first) cfg_coded <= cur_coded;
+    if (!rst_n) begin
+      cfg_coded  <= 1'b0;
+      cfg_tshift <= {SH_W{1'b0}};
+      tag_q      <= {TAG_W{1'b0}};
+    end else if (start) begin
+      cfg_coded  <= cur_coded;
+      cfg_tshift <= cur_tshift;
+      tag_q      <= cur_tag;
+    end
   end
 
-  // The template spectrum uses a quarter of the range otherwise; mdt_xsp
-  // shifts its product two bits further to give the gain back.
-  wire [TPL_GAIN:0] in_top = fir_data[DW-1:DW-TPL_GAIN-1];
-  wire tpl_over = ~((&in_top) | ~(|in_top));
+  // --------------------------------------------------------------------------
+  // Input register, template shift
+  // --------------------------------------------------------------------------
+  wire [WIDE_W-1:0] tpl_wide = {{(WIDE_W - DW) {fir_data[DW-1]}}, fir_data} << cur_tshift;
+  wire [WIDE_W-1:DW-1] tpl_top = tpl_wide[WIDE_W-1:DW-1];
+  wire tpl_over = ~((&tpl_top) | ~(|tpl_top));
   wire [DW-1:0] tpl_data = tpl_over ? {fir_data[DW-1], {(DW - 1) {~fir_data[DW-1]}}} :
-                                      {fir_data[DW-TPL_GAIN-1:0], {TPL_GAIN{1'b0}}};
+                                      tpl_wide[DW-1:0];
 
   reg in_valid_q;
   reg [DW-1:0] in_re_q;
-  reg [SW-1:0] in_sb_q;
+  reg [CSW-1:0] in_sb_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_valid_q <= 1'b0;
@@ -68,20 +103,113 @@ module mdt_ffw (
   always @(posedge clk) begin
     if (fir_valid) begin
       in_re_q <= in_tpl ? tpl_data : fir_data;
-      in_sb_q <= fir_sb;
+      in_sb_q <= {cur_tag, fir_sb};
       in_sb_q[MDT_SB_ASAT] <= fir_sb[MDT_SB_ASAT] | (in_tpl & tpl_over);
     end
   end
 
   // --------------------------------------------------------------------------
+  // Plan engine and plan table
+  // --------------------------------------------------------------------------
+  localparam PEAK_W = DW + 1;
+
+  wire plan_fwd_wr, plan_fwd_late;
+  wire plan_rest_wr, plan_shift_wr, plan_inv_wr;
+  wire [TAG_W-1:0] plan_fwd_tag, plan_rest_tag, plan_shift_tag, plan_inv_tag;
+  wire [NW-1:0] plan_fwd_mask, plan_rest_mask, plan_inv_mask;
+  wire [SHIFT_W-1:0] plan_rest_shift, plan_shift;
+  wire fin_start;
+  wire [TAG_W-1:0] out_tag;
+  reg [PEAK_W-1:0] peak_q;
+
+  mdt_sdf_plan u_plan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .plan_start     (start),
+      .plan_tag       (cur_tag),
+      .plan_job       (fir_sb[MDT_SB_JOB_LSB+:2]),
+      .plan_coded     (snap_coded),
+      .plan_auto      (snap_auto),
+      .plan_size      (snap_sel[MDT_CFG_SIZE_LSB+:MDT_SIZE_W]),
+      .plan_scale     (fir_scale),
+      .plan_fwd_cfg   (snap_sel[MDT_CFG_SFWD_LSB+:MDT_SCALE_W]),
+      .plan_inv_cfg   (snap_sel[MDT_CFG_SINV_LSB+:MDT_SCALE_W]),
+      .plan_xshift_cfg(snap_sel[MDT_CFG_XSHIFT_LSB+:MDT_XSHIFT_W]),
+      .plan_fin_start (fin_start),
+      .plan_fin_tag   (out_tag),
+      .plan_fin_peak  (peak_q),
+      .plan_fwd_wr    (plan_fwd_wr),
+      .plan_fwd_tag   (plan_fwd_tag),
+      .plan_fwd_mask  (plan_fwd_mask),
+      .plan_fwd_late  (plan_fwd_late),
+      .plan_rest_wr   (plan_rest_wr),
+      .plan_rest_tag  (plan_rest_tag),
+      .plan_rest_shift(plan_rest_shift),
+      .plan_rest_mask (plan_rest_mask),
+      .plan_shift_wr  (plan_shift_wr),
+      .plan_shift_tag (plan_shift_tag),
+      .plan_shift     (plan_shift),
+      .plan_inv_wr    (plan_inv_wr),
+      .plan_inv_tag   (plan_inv_tag),
+      .plan_inv_mask  (plan_inv_mask),
+      .plan_gain_valid(ffw_gain_valid),
+      .plan_gain      (ffw_gain)
+  );
+
+  reg [NW-1:0] fwd_tab[0:TAGS-1];
+  reg [TAGS-1:0] late_tab;
+  reg [SHIFT_W-1:0] shift_tab[0:TAGS-1];
+  reg [NW-1:0] inv_tab[0:TAGS-1];
+  integer t;
+
+  // a start and a completion never name the same tag
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_tab <= {TAGS{1'b0}};
+      for (t = 0; t < TAGS; t = t + 1) begin
+        fwd_tab[t]   <= {NW{1'b0}};
+        shift_tab[t] <= {SHIFT_W{1'b0}};
+        inv_tab[t]   <= {NW{1'b0}};
+      end
+    end else begin
+      for (t = 0; t < TAGS; t = t + 1) begin
+        if (plan_fwd_wr && plan_fwd_tag == t[TAG_W-1:0]) begin
+          fwd_tab[t]  <= plan_fwd_mask;
+          late_tab[t] <= plan_fwd_late;
+        end
+        if (plan_rest_wr && plan_rest_tag == t[TAG_W-1:0]) begin
+          shift_tab[t] <= plan_rest_shift;
+          inv_tab[t]   <= plan_rest_mask;
+        end else begin
+          if (plan_shift_wr && plan_shift_tag == t[TAG_W-1:0]) shift_tab[t] <= plan_shift;
+          if (plan_inv_wr && plan_inv_tag == t[TAG_W-1:0]) inv_tab[t] <= plan_inv_mask;
+        end
+      end
+    end
+  end
+
+  wire [TAGS*NW-1:0] plan_masks;
+  genvar g;
+  generate
+    for (g = 0; g < TAGS; g = g + 1) begin : g_tab
+      assign plan_masks[g*NW+:NW] = fwd_tab[g];
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Stages
   // --------------------------------------------------------------------------
+  wire [CSW-1:0] out_sb;
+
   mdt_sdf_core #(
-      .INVERSE(0)
+      .INVERSE(0),
+      .SW     (CSW),
+      .TAG_W  (TAG_W)
   ) u_core (
       .clk           (clk),
       .rst_n         (rst_n),
       .sch_snap      (sch_snap),
+      .core_plan_mask(plan_masks),
       .core_in_valid (in_valid_q),
       .core_in_re    (in_re_q),
       .core_in_im    ({DW{1'b0}}),
@@ -89,7 +217,36 @@ module mdt_ffw (
       .core_out_valid(ffw_valid),
       .core_out_re   (ffw_re),
       .core_out_im   (ffw_im),
-      .core_out_sb   (ffw_sb)
+      .core_out_sb   (out_sb)
   );
+
+  // --------------------------------------------------------------------------
+  // Template spectrum peak T_pk and plan completion
+  // --------------------------------------------------------------------------
+  // |re| + |im| of the conjugate as mdt_xsp stores it, whose imaginary part
+  // saturates at -131,072
+  assign out_tag = out_sb[CSW-1:SW];
+  wire out_first = out_sb[MDT_SB_FIRST];
+  wire [MDT_SNAP_W-1:0] out_snap = out_sb[MDT_SB_SNAP] ? sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] :
+                                                        sch_snap[MDT_SNAP_W-1:0];
+  wire out_tpl = out_snap[MDT_CFG_MODE_LSB+MDT_MODE_CODED] &
+      (out_sb[MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL);
+  wire [DW-1:0] out_abs_re = ffw_re[DW-1] ? ~ffw_re + 1'b1 : ffw_re;
+  wire im_min = (ffw_im == {1'b1, {(DW - 1) {1'b0}}});
+  wire [DW-1:0] out_abs_im = im_min ? {1'b0, {(DW - 1) {1'b1}}} :
+                             ffw_im[DW-1] ? ~ffw_im + 1'b1 : ffw_im;
+  wire [PEAK_W-1:0] out_level = {1'b0, out_abs_re} + {1'b0, out_abs_im};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) peak_q <= {PEAK_W{1'b0}};
+    else if (ffw_valid & out_tpl) begin
+      if (out_first | (out_level > peak_q)) peak_q <= out_level;
+    end
+  end
+
+  assign fin_start = ffw_valid & out_first & late_tab[out_tag];
+
+  assign ffw_sb = out_sb[SW-1:0];
+  assign ffw_plan = {shift_tab[out_tag], inv_tab[out_tag]};
 
 endmodule

@@ -53,11 +53,15 @@ module mdt_lane (
   wire [MDT_DATA_W-1:0] ffw_re;
   wire [MDT_DATA_W-1:0] ffw_im;
   wire [MDT_SB_W-1:0] ffw_sb;
+  wire [MDT_PLAN_W-1:0] ffw_plan;
+  wire ffw_gain_valid;
+  wire [MDT_GAIN_W-1:0] ffw_gain;
 
   wire xsp_valid;
-  wire [MDT_DATA_W-1:0] xsp_re;
-  wire [MDT_DATA_W-1:0] xsp_im;
+  wire [MDT_IDATA_W-1:0] xsp_re;
+  wire [MDT_IDATA_W-1:0] xsp_im;
   wire [MDT_SB_W-1:0] xsp_sb;
+  wire [MDT_PLAN_W-1:0] xsp_plan;
 
   wire fiv_valid;
   wire [MDT_DATA_W-1:0] fiv_data;
@@ -108,16 +112,20 @@ module mdt_lane (
   mdt_ffw #(
       .MAX_BINS(MAX_BINS)
   ) u_ffw (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .fir_valid(fir_valid),
-      .fir_data (fir_data),
-      .fir_sb   (fir_sb),
-      .sch_snap (sch_snap),
-      .ffw_valid(ffw_valid),
-      .ffw_re   (ffw_re),
-      .ffw_im   (ffw_im),
-      .ffw_sb   (ffw_sb)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fir_valid     (fir_valid),
+      .fir_data      (fir_data),
+      .fir_sb        (fir_sb),
+      .fir_scale     (fir_scale),
+      .sch_snap      (sch_snap),
+      .ffw_valid     (ffw_valid),
+      .ffw_re        (ffw_re),
+      .ffw_im        (ffw_im),
+      .ffw_sb        (ffw_sb),
+      .ffw_plan      (ffw_plan),
+      .ffw_gain_valid(ffw_gain_valid),
+      .ffw_gain      (ffw_gain)
   );
 
   mdt_xsp #(
@@ -129,11 +137,13 @@ module mdt_lane (
       .ffw_re   (ffw_re),
       .ffw_im   (ffw_im),
       .ffw_sb   (ffw_sb),
+      .ffw_plan (ffw_plan),
       .sch_snap (sch_snap),
       .xsp_valid(xsp_valid),
       .xsp_re   (xsp_re),
       .xsp_im   (xsp_im),
-      .xsp_sb   (xsp_sb)
+      .xsp_sb   (xsp_sb),
+      .xsp_plan (xsp_plan)
   );
 
   mdt_fiv #(
@@ -145,6 +155,7 @@ module mdt_lane (
       .xsp_re   (xsp_re),
       .xsp_im   (xsp_im),
       .xsp_sb   (xsp_sb),
+      .xsp_plan (xsp_plan),
       .sch_snap (sch_snap),
       .fiv_valid(fiv_valid),
       .fiv_data (fiv_data),
@@ -166,6 +177,8 @@ module mdt_lane (
       .pil_info      (pil_info),
       .fir_info_valid(fir_info_valid),
       .fir_info      (fir_info),
+      .ffw_gain_valid(ffw_gain_valid),
+      .ffw_gain      (ffw_gain),
       .sch_snap      (sch_snap),
       .pk_rec_valid  (pk_rec_valid),
       .pk_rec_data   (pk_rec_data),

@@ -9,7 +9,16 @@ module mdt_pk_thr (
     pil_info,
     fir_info_valid,
     fir_info,
+    ffw_gain_valid,
+    ffw_gain,
     sch_snap,
+    pk_div_grant,
+    pk_div_out_valid,
+    pk_div_out_ratio,
+    pk_div_quotient,
+    thr_div_req,
+    thr_div_dividend,
+    thr_div_divisor,
     pk_thr_release,
     pk_thr_release_bank,
     pk_thr_rd_en,
@@ -19,28 +28,30 @@ module mdt_pk_thr (
     thr_mean,
     thr_root,
     thr_shift,
+    thr_floor,
+    thr_gain,
     thr_win,
     thr_len,
     thr_first_dead,
     thr_flags,
     thr_chan,
     thr_pil_overflow,
-    thr_fir_overflow
+    thr_fir_overflow,
+    thr_gain_overflow
 );
 
   `include "mdt_defs.vh"
 
-  // Snapshot slices and top or bottom product bits are partly unused on
-  // purpose.
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  localparam MEAN_W = 36;
+  localparam MEAN_W = 28;
   localparam ROOT_W = 14;
-  localparam SHIFT_W = 8;
-  localparam SIGMA_W = 32;
+  localparam SHIFT_W = 6;
+  localparam SIGMA_W = 28;
+  localparam FLOOR_W = 28;
   localparam PROD_M_W = 45;
   localparam PROD_P_W = 60;
+  localparam PROD_F_W = MDT_PKMIN_W + 16;
   localparam RATIO_W = 28;
+  localparam QUOTIENT_W = 28;
   localparam SEG_W = 4;
   localparam SEGMENTS = 16;
   localparam [SEG_W-1:0] LAST_SEG = {SEG_W{1'b1}};
@@ -85,7 +96,16 @@ module mdt_pk_thr (
   input wire [MDT_PINFO_W-1:0] pil_info;
   input wire fir_info_valid;
   input wire [MDT_FINFO_W-1:0] fir_info;
+  input wire ffw_gain_valid;
+  input wire [MDT_GAIN_W-1:0] ffw_gain;
   input wire [2*MDT_SNAP_W-1:0] sch_snap;
+  input wire pk_div_grant;
+  input wire pk_div_out_valid;
+  input wire pk_div_out_ratio;
+  input wire [QUOTIENT_W-1:0] pk_div_quotient;
+  output wire thr_div_req;
+  output wire [RATIO_W-1:0] thr_div_dividend;
+  output wire [MDT_CNT_W-1:0] thr_div_divisor;
   input wire pk_thr_release;
   input wire pk_thr_release_bank;
   input wire pk_thr_rd_en;
@@ -95,6 +115,8 @@ module mdt_pk_thr (
   output reg [2*MEAN_W-1:0] thr_mean;
   output reg [2*ROOT_W-1:0] thr_root;
   output reg [2*SHIFT_W-1:0] thr_shift;
+  output reg [2*FLOOR_W-1:0] thr_floor;
+  output reg [2*MDT_GAIN_W-1:0] thr_gain;
   output reg [2*WIN_W-1:0] thr_win;
   output reg [2*WIN_W-1:0] thr_len;
   output reg [2*MDT_BIN_W-1:0] thr_first_dead;
@@ -102,6 +124,7 @@ module mdt_pk_thr (
   output reg [2*MDT_CHAN_W-1:0] thr_chan;
   output wire thr_pil_overflow;
   output wire thr_fir_overflow;
+  output wire thr_gain_overflow;
 
   // ==========================================================================
   // Summary and weight queues
@@ -144,8 +167,29 @@ module mdt_pk_thr (
       .fifo_count()
   );
 
-  assign thr_pil_overflow = pil_info_valid && thr_pil_full;
-  assign thr_fir_overflow = fir_info_valid && thr_fir_full;
+  // The gain of a job arrives long before its summary, so up to three wait
+  wire [MDT_GAIN_W-1:0] thr_gain_head;
+  wire thr_gain_empty;
+  wire thr_gain_full;
+
+  mdt_fifo #(
+      .WIDTH(MDT_GAIN_W),
+      .DEPTH(3)
+  ) u_gain_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (ffw_gain_valid),
+      .fifo_wdata(ffw_gain),
+      .fifo_pop  (thr_pop),
+      .fifo_rdata(thr_gain_head),
+      .fifo_empty(thr_gain_empty),
+      .fifo_full (thr_gain_full),
+      .fifo_count()
+  );
+
+  assign thr_gain_overflow = ffw_gain_valid && thr_gain_full;
+  assign thr_pil_overflow  = pil_info_valid && thr_pil_full;
+  assign thr_fir_overflow  = fir_info_valid && thr_fir_full;
 
   // ==========================================================================
   // Operands at the queue heads
@@ -156,19 +200,17 @@ module mdt_pk_thr (
   wire [MDT_SNAP_W-1:0] thr_snap = thr_snap_slot ? sch_snap[MDT_SNAP_W+:MDT_SNAP_W]
                                                  : sch_snap[0+:MDT_SNAP_W];
 
-  wire [MDT_SIZE_W-1:0] thr_size = thr_snap[MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
   wire thr_coded = thr_snap[MDT_CFG_MODE_LSB+MDT_MODE_CODED];
   wire [MDT_SHOTS_W-1:0] thr_shots = thr_snap[MDT_CFG_SHOTS_LSB+:MDT_SHOTS_W];
   wire [MDT_PKK_W-1:0] thr_k = thr_snap[MDT_CFG_PKK_LSB+:MDT_PKK_W];
-  wire [MDT_SCALE_W-1:0] thr_sfwd = thr_snap[MDT_CFG_SFWD_LSB+:MDT_SCALE_W];
-  wire [MDT_SCALE_W-1:0] thr_sinv = thr_snap[MDT_CFG_SINV_LSB+:MDT_SCALE_W];
-  wire [MDT_XSHIFT_W-1:0] thr_xshift = thr_snap[MDT_CFG_XSHIFT_LSB+:MDT_XSHIFT_W];
   wire [MDT_FSHIFT_W-1:0] thr_fshift = thr_snap[MDT_CFG_FSHIFT_LSB+:MDT_FSHIFT_W];
+  wire [MDT_PKMIN_W-1:0] thr_pmin = thr_snap[MDT_CFG_PKMIN_LSB+:MDT_PKMIN_W];
 
   wire [MDT_BG_W-1:0] thr_bg = thr_pil_head[MDT_PINFO_BG_LSB+:MDT_BG_W];
   wire signed [MDT_W1_W-1:0] thr_w1 = thr_fir_head[MDT_FINFO_W1_LSB+:MDT_W1_W];
   wire [MDT_W2_W-1:0] thr_w2 = thr_fir_head[MDT_FINFO_W2_LSB+:MDT_W2_W];
   wire [MDT_TLEN_W-1:0] thr_tlen = thr_fir_head[MDT_FINFO_LEN_LSB+:MDT_TLEN_W];
+  wire [15:0] thr_cmax = thr_fir_head[MDT_FINFO_CMAX_LSB+:16];
 
   // ==========================================================================
   // Control
@@ -178,37 +220,45 @@ module mdt_pk_thr (
   reg [4:0] thr_step;
   reg thr_feed;
   reg [SEG_W-1:0] thr_feed_seg;
+  reg [SEG_W-1:0] thr_result_seg;
   reg thr_write_q;
   reg [SEG_W-1:0] thr_write_seg_q;
 
-  wire thr_start = !thr_busy && !thr_pil_empty && !thr_fir_empty && !thr_ready[thr_bank];
+  wire thr_start = !thr_busy && !thr_pil_empty && !thr_fir_empty && !thr_gain_empty &&
+                   !thr_ready[thr_bank];
   wire thr_done = thr_write_q && (thr_write_seg_q == LAST_SEG);
+  wire thr_ratio_out = pk_div_out_valid && pk_div_out_ratio;
 
   assign thr_pop = thr_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      thr_busy     <= 1'b0;
-      thr_bank     <= 1'b0;
-      thr_step     <= 5'd0;
-      thr_feed     <= 1'b0;
-      thr_feed_seg <= {SEG_W{1'b0}};
-      thr_ready    <= 2'b00;
+      thr_busy       <= 1'b0;
+      thr_bank       <= 1'b0;
+      thr_step       <= 5'd0;
+      thr_feed       <= 1'b0;
+      thr_feed_seg   <= {SEG_W{1'b0}};
+      thr_result_seg <= {SEG_W{1'b0}};
+      thr_ready      <= 2'b00;
     end else begin
       if (thr_start) begin
-        thr_busy     <= 1'b1;
-        thr_step     <= 5'd0;
-        thr_feed     <= 1'b1;
-        thr_feed_seg <= {SEG_W{1'b0}};
+        thr_busy       <= 1'b1;
+        thr_step       <= 5'd0;
+        thr_feed       <= 1'b1;
+        thr_feed_seg   <= {SEG_W{1'b0}};
+        thr_result_seg <= {SEG_W{1'b0}};
       end else if (thr_busy) begin
         if (thr_step != 5'd31) begin
           thr_step <= thr_step + 5'd1;
         end
-        if (thr_feed) begin
+        if (thr_feed && pk_div_grant) begin
           thr_feed_seg <= thr_feed_seg + 1'b1;
           if (thr_feed_seg == LAST_SEG) begin
             thr_feed <= 1'b0;
           end
+        end
+        if (thr_ratio_out) begin
+          thr_result_seg <= thr_result_seg + 1'b1;
         end
         if (thr_done) begin
           thr_busy <= 1'b0;
@@ -229,82 +279,106 @@ module mdt_pk_thr (
   // ==========================================================================
   // Gain exponent
   // ==========================================================================
-  function [3:0] popcount11;
-    input [MDT_SCALE_W-1:0] bits;
-    integer i;
-    begin
-      popcount11 = 4'd0;
-      for (i = 0; i < MDT_SCALE_W; i = i + 1) begin
-        popcount11 = popcount11 + {3'd0, bits[i]};
-      end
-    end
-  endfunction
-
-  wire [3:0] thr_log2n = 4'd8 + {2'b00, thr_size};
-  wire [MDT_SCALE_W-1:0] thr_stage_mask = ~({MDT_SCALE_W{1'b1}} << thr_log2n);
-  wire [3:0] thr_pop_fwd = popcount11(thr_sfwd & thr_stage_mask);
-  wire [3:0] thr_pop_inv = popcount11(thr_sinv & thr_stage_mask);
-
-  wire signed [SHIFT_W-1:0] thr_exp_coded = $signed(
-      {4'd0, thr_log2n}
-  ) - $signed(
-      {3'd0, thr_pop_fwd, 1'b0}
-  ) - $signed(
-      {3'd0, thr_xshift}
-  ) - $signed(
-      {4'd0, thr_pop_inv}
-  );
-  wire signed [SHIFT_W-1:0] thr_exp_pulse = -$signed({3'd0, thr_fshift});
-
-  reg signed [SHIFT_W-1:0] thr_exp_q;
+  // CODED jobs bring their own exponent. A PULSE job's gain word is popped
+  // like any other and its value ignored.
+  wire signed [MDT_GAIN_W-1:0] thr_exp_pulse = -$signed({3'd0, thr_fshift});
+  reg signed  [MDT_GAIN_W-1:0] thr_exp_q;
 
   always @(posedge clk) begin
     if (thr_start) begin
-      thr_exp_q <= thr_coded ? thr_exp_coded : thr_exp_pulse;
+      thr_exp_q <= thr_coded ? thr_gain_head : thr_exp_pulse;
     end
   end
 
   // ==========================================================================
-  // Background products, one bg bit a cycle
+  // Background and floor products, one multiplier bit a cycle
   // ==========================================================================
   reg signed [PROD_M_W-1:0] thr_acc_m;
   reg [PROD_P_W-1:0] thr_acc_p;
+  reg [PROD_F_W-1:0] thr_acc_f;
   wire thr_mul_run = thr_busy && (thr_step < MDT_BG_W);
   wire [4:0] thr_bg_index = (MDT_BG_W - 1) - thr_step;
   wire thr_bg_bit = thr_bg[thr_bg_index];
+  wire thr_floor_run = thr_busy && (thr_step < MDT_PKMIN_W);
+  wire [2:0] thr_pmin_index = 3'd7 - thr_step[2:0];
+  wire thr_pmin_bit = thr_pmin[thr_pmin_index];
 
   always @(posedge clk) begin
     if (thr_start) begin
       thr_acc_m <= {PROD_M_W{1'b0}};
       thr_acc_p <= {PROD_P_W{1'b0}};
-    end else if (thr_mul_run) begin
-      thr_acc_m <= (thr_acc_m <<< 1) + (thr_bg_bit ? {{(PROD_M_W - MDT_W1_W) {thr_w1[MDT_W1_W-1]}}, thr_w1}
-                                                   : {PROD_M_W{1'b0}});
-      thr_acc_p <= (thr_acc_p << 1) + (thr_bg_bit ? {{(PROD_P_W - MDT_W2_W) {1'b0}}, thr_w2}
-                                                  : {PROD_P_W{1'b0}});
+      thr_acc_f <= {PROD_F_W{1'b0}};
+    end else begin
+      if (thr_mul_run) begin
+        thr_acc_m <= (thr_acc_m <<< 1) + (thr_bg_bit ? {{(PROD_M_W - MDT_W1_W) {thr_w1[MDT_W1_W-1]}}, thr_w1}
+                                                     : {PROD_M_W{1'b0}});
+        thr_acc_p <= (thr_acc_p << 1) + (thr_bg_bit ? {{(PROD_P_W - MDT_W2_W) {1'b0}}, thr_w2}
+                                                    : {PROD_P_W{1'b0}});
+      end
+      if (thr_floor_run) begin
+        thr_acc_f <= (thr_acc_f << 1) + (thr_pmin_bit ? {{(PROD_F_W - 16) {1'b0}}, thr_cmax}
+                                                      : {PROD_F_W{1'b0}});
+      end
     end
   end
 
   // ==========================================================================
-  // Mean term and root normalization
+  // Mean term, floor and root normalization
   // ==========================================================================
-  localparam MEAN_EXT_W = PROD_M_W + 16;
   localparam [4:0] STEP_PRODUCTS = MDT_BG_W;
   localparam [4:0] STEP_ROOT = MDT_BG_W + 1;
+
+  // Shifts are clamped where the result no longer changes: a nonzero value
+  // saturates above the clamp, and every bit has left below it.
+  localparam EXP_W = 9;
+  localparam AMOUNT_W = 7;
+  localparam [AMOUNT_W-1:0] MEAN_UP = MEAN_W;
+  localparam [AMOUNT_W-1:0] MEAN_DOWN = PROD_M_W;
+  localparam [AMOUNT_W-1:0] FLOOR_UP = FLOOR_W;
+  localparam [AMOUNT_W-1:0] FLOOR_DOWN = PROD_F_W;
+  localparam signed [EXP_W-1:0] SIGMA_UP = SIGMA_W;
+  localparam signed [EXP_W-1:0] SIGMA_DOWN = -SIGMA_W;
+  localparam MEAN_EXT_W = PROD_M_W + MEAN_W;
+  localparam FLOOR_EXT_W = PROD_F_W + FLOOR_W;
+
+  reg [4:0] thr_norm_q;
+  reg signed [MEAN_W-1:0] thr_mean_q;
+  reg [FLOOR_W-1:0] thr_floor_q;
+  reg signed [SHIFT_W-1:0] thr_shift_q;
+
+  wire signed [EXP_W-1:0] thr_exp_ext = {thr_exp_q[MDT_GAIN_W-1], thr_exp_q};
+  wire signed [EXP_W-1:0] thr_mean_exp = thr_exp_ext + 9'sd4;
+  wire signed [EXP_W-1:0] thr_floor_exp = thr_exp_ext + 9'sd12;
+
+  wire [EXP_W-1:0] thr_mean_down = -thr_mean_exp;
+  wire [EXP_W-1:0] thr_floor_down = -thr_floor_exp;
+  wire [AMOUNT_W-1:0] thr_mean_shr = (thr_mean_down > {2'b00, MEAN_DOWN}) ? MEAN_DOWN
+                                                                           : thr_mean_down[AMOUNT_W-1:0];
+  wire [AMOUNT_W-1:0] thr_mean_shl = (thr_mean_exp > $signed(
+      {2'b00, MEAN_UP}
+  )) ? MEAN_UP : thr_mean_exp[AMOUNT_W-1:0];
+  wire [AMOUNT_W-1:0] thr_floor_shr = (thr_floor_down > {2'b00, FLOOR_DOWN}) ? FLOOR_DOWN
+                                                                             : thr_floor_down[AMOUNT_W-1:0];
+  wire [AMOUNT_W-1:0] thr_floor_shl = (thr_floor_exp > $signed(
+      {2'b00, FLOOR_UP}
+  )) ? FLOOR_UP : thr_floor_exp[AMOUNT_W-1:0];
 
   wire signed [MEAN_EXT_W-1:0] thr_m_ext = {
     {(MEAN_EXT_W - PROD_M_W) {thr_acc_m[PROD_M_W-1]}}, thr_acc_m
   };
-  // The background counts whole photons, the samples sixteenths of one
-  wire signed [SHIFT_W-1:0] thr_mean_exp = thr_exp_q + $signed(8'd4);
-  wire [SHIFT_W-1:0] thr_exp_neg = -thr_mean_exp;
-  wire signed [MEAN_EXT_W-1:0] thr_m_scaled = thr_mean_exp[SHIFT_W-1] ? (thr_m_ext >>> thr_exp_neg)
-                                                                      : (thr_m_ext <<< thr_mean_exp);
+  wire signed [MEAN_EXT_W-1:0] thr_m_scaled = thr_mean_exp[EXP_W-1] ? (thr_m_ext >>> thr_mean_shr)
+                                                                     : (thr_m_ext <<< thr_mean_shl);
   wire thr_m_high = (thr_m_scaled[MEAN_EXT_W-1:MEAN_W-1] != {(MEAN_EXT_W - MEAN_W + 1) {1'b0}});
   wire thr_m_low = (thr_m_scaled[MEAN_EXT_W-1:MEAN_W-1] != {(MEAN_EXT_W - MEAN_W + 1) {1'b1}});
   wire [MEAN_W-1:0] thr_mean_sat = !thr_m_scaled[MEAN_EXT_W-1] && thr_m_high ? MEAN_MAX
                                  : thr_m_scaled[MEAN_EXT_W-1] && thr_m_low ? MEAN_MIN
                                  : thr_m_scaled[MEAN_W-1:0];
+
+  wire [FLOOR_EXT_W-1:0] thr_f_ext = {{(FLOOR_EXT_W - PROD_F_W) {1'b0}}, thr_acc_f};
+  wire [FLOOR_EXT_W-1:0] thr_f_scaled = thr_floor_exp[EXP_W-1] ? (thr_f_ext >> thr_floor_shr)
+                                                                : (thr_f_ext << thr_floor_shl);
+  wire [FLOOR_W-1:0] thr_floor_sat = (|thr_f_scaled[FLOOR_EXT_W-1:FLOOR_W]) ? {FLOOR_W{1'b1}}
+                                                                            : thr_f_scaled[FLOOR_W-1:0];
 
   // Smallest x with P below 2^(28 + 2x)
   reg [4:0] thr_norm;
@@ -318,17 +392,20 @@ module mdt_pk_thr (
     end
   end
 
-  reg [4:0] thr_norm_q;
-  reg signed [MEAN_W-1:0] thr_mean_q;
-  reg signed [SHIFT_W-1:0] thr_shift_q;
+  // y = x + e, clamped to the sigma shift range
+  wire signed [EXP_W-1:0] thr_y = $signed({4'd0, thr_norm_q}) + thr_exp_ext;
+  wire signed [EXP_W-1:0] thr_y_clamp = (thr_y > SIGMA_UP) ? SIGMA_UP
+                                      : (thr_y < SIGMA_DOWN) ? SIGMA_DOWN
+                                      : thr_y;
 
   always @(posedge clk) begin
     if (thr_busy && thr_step == STEP_PRODUCTS) begin
-      thr_norm_q <= thr_norm;
-      thr_mean_q <= thr_mean_sat;
+      thr_norm_q  <= thr_norm;
+      thr_mean_q  <= thr_mean_sat;
+      thr_floor_q <= thr_floor_sat;
     end
     if (thr_busy && thr_step == STEP_ROOT) begin
-      thr_shift_q <= $signed({3'd0, thr_norm_q}) + thr_exp_q;
+      thr_shift_q <= thr_y_clamp[SHIFT_W-1:0];
     end
   end
 
@@ -336,39 +413,21 @@ module mdt_pk_thr (
   wire thr_root_feed = thr_busy && (thr_step == STEP_ROOT);
 
   // ==========================================================================
-  // Ratio divider and square root
+  // Ratios through the shared divider, then the square root
   // ==========================================================================
   wire [MDT_CNT_W-1:0] thr_dseg = thr_pil_head[MDT_PINFO_DSEG_LSB+thr_feed_seg*MDT_CNT_W+:MDT_CNT_W];
-  wire thr_dseg_zero = (thr_dseg == {MDT_CNT_W{1'b0}});
-  wire thr_div_valid;
-  wire [RATIO_W-1:0] thr_quotient;
-  wire thr_div_zero;
-  wire [SEG_W-1:0] thr_div_tag;
+  wire [MDT_CNT_W-1:0] thr_dseg_out = thr_pil_head[MDT_PINFO_DSEG_LSB+thr_result_seg*MDT_CNT_W+:MDT_CNT_W];
 
-  mdt_div #(
-      .DIVIDEND_W(RATIO_W),
-      .DIVISOR_W (MDT_CNT_W),
-      .QUOTIENT_W(RATIO_W),
-      .TAG_W     (SEG_W + 1)
-  ) u_ratio_div (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .div_in_valid (thr_feed),
-      .div_dividend ({thr_shots, 16'd0}),
-      .div_divisor  (thr_dseg),
-      .div_in_tag   ({thr_dseg_zero, thr_feed_seg}),
-      .div_out_valid(thr_div_valid),
-      .div_quotient (thr_quotient),
-      .div_remainder(),
-      .div_out_tag  ({thr_div_zero, thr_div_tag})
-  );
+  assign thr_div_req      = thr_feed;
+  assign thr_div_dividend = {thr_shots, 16'd0};
+  assign thr_div_divisor  = thr_dseg;
 
-  // The remainder of a restoring divider overflows on a zero divisor, so the
-  // all-ones ratio is forced rather than taken from the quotient
-  wire [RATIO_W-1:0] thr_ratio = thr_div_zero ? {RATIO_W{1'b1}} : thr_quotient;
-  wire thr_sqrt_in_valid = thr_div_valid || thr_root_feed;
-  wire [RATIO_W-1:0] thr_radicand = thr_div_valid ? thr_ratio : thr_p_norm[RATIO_W-1:0];
-  wire [SQRT_TAG_W-1:0] thr_sqrt_in_tag = thr_div_valid ? {1'b0, thr_div_tag}
+  // A zero D_s is forced to the all-ones ratio of the specification
+  wire thr_dseg_zero = (thr_dseg_out == {MDT_CNT_W{1'b0}});
+  wire [RATIO_W-1:0] thr_ratio = thr_dseg_zero ? {RATIO_W{1'b1}} : pk_div_quotient;
+  wire thr_sqrt_in_valid = thr_ratio_out || thr_root_feed;
+  wire [RATIO_W-1:0] thr_radicand = thr_ratio_out ? thr_ratio : thr_p_norm[RATIO_W-1:0];
+  wire [SQRT_TAG_W-1:0] thr_sqrt_in_tag = thr_ratio_out ? {1'b0, thr_result_seg}
                                                         : {1'b1, {SEG_W{1'b0}}};
   wire thr_sqrt_valid;
   wire [ROOT_W-1:0] thr_sqrt_root;
@@ -403,8 +462,8 @@ module mdt_pk_thr (
   // Segment sigma and threshold
   // ==========================================================================
   // The root of P enters the square root seven cycles before the first ratio
-  // leaves the divider, so r0 is in place before any segment needs it.
-  wire signed [2*ROOT_W+1:0] thr_sig_prod;
+  // can leave the divider, so r0 is in place before any segment needs it.
+  wire [2*ROOT_W+1:0] thr_sig_prod;
 
   mdt_mul2 #(
       .A_W(ROOT_W + 1),
@@ -437,8 +496,8 @@ module mdt_pk_thr (
     thr_m1_f[1]   <= thr_m1_f[0];
   end
 
-  // sigma = sat32(prod * 2^y)
-  localparam SIG_EXT_W = 2 * ROOT_W + 32;
+  // sigma = sat28u(prod * 2^y)
+  localparam SIG_EXT_W = 2 * ROOT_W + SIGMA_UP;
   wire [SIG_EXT_W-1:0] thr_prod_ext = {
     {(SIG_EXT_W - 2 * ROOT_W) {1'b0}}, thr_sig_prod[2*ROOT_W-1:0]
   };
@@ -468,7 +527,7 @@ module mdt_pk_thr (
   end
 
   // k sigma
-  wire signed [MDT_PKK_W+SIGMA_W+1:0] thr_ksig_prod;
+  wire [MDT_PKK_W+SIGMA_W+1:0] thr_ksig_prod;
 
   mdt_mul2 #(
       .A_W(MDT_PKK_W + 1),
@@ -500,16 +559,24 @@ module mdt_pk_thr (
     thr_m2_f[1]   <= thr_m2_f[0];
   end
 
-  // T = sat18((mean + (K sigma >> 4)) >> 8)
-  localparam SUM_W = MEAN_W + 3;
-  wire signed [SUM_W-1:0] thr_ksig = {3'b000, thr_ksig_prod[MDT_PKK_W+SIGMA_W-1:4]};
-  wire signed [SUM_W-1:0] thr_sum = {{3{thr_mean_q[MEAN_W-1]}}, thr_mean_q} + thr_ksig;
+  // T' = sat18((mean + (K sigma >> 4)) >> 8), then the floor
+  localparam KSIG_W = MDT_PKK_W + SIGMA_W - 4;
+  localparam SUM_W = KSIG_W + 2;
+  wire signed [SUM_W-1:0] thr_ksig = {2'b00, thr_ksig_prod[MDT_PKK_W+SIGMA_W-1:4]};
+  wire signed [SUM_W-1:0] thr_sum = {{(SUM_W - MEAN_W) {thr_mean_q[MEAN_W-1]}}, thr_mean_q} + thr_ksig;
   wire signed [SUM_W-9:0] thr_sum_int = thr_sum[SUM_W-1:8];
   wire thr_t_high = (thr_sum_int[SUM_W-9:THR_W-1] != {(SUM_W - 8 - THR_W + 1) {1'b0}});
   wire thr_t_low = (thr_sum_int[SUM_W-9:THR_W-1] != {(SUM_W - 8 - THR_W + 1) {1'b1}});
-  wire [THR_W-1:0] thr_t = !thr_sum_int[SUM_W-9] && thr_t_high ? THR_MAX
-                         : thr_sum_int[SUM_W-9] && thr_t_low ? THR_MIN
-                         : thr_sum_int[THR_W-1:0];
+  wire signed [THR_W-1:0] thr_t_sigma = !thr_sum_int[SUM_W-9] && thr_t_high ? THR_MAX
+                                      : thr_sum_int[SUM_W-9] && thr_t_low ? THR_MIN
+                                      : thr_sum_int[THR_W-1:0];
+
+  wire [FLOOR_W-9:0] thr_floor_int = thr_floor_q[FLOOR_W-1:8];
+  wire signed [THR_W-1:0] thr_floor_thr = (|thr_floor_int[FLOOR_W-9:THR_W-1]) ? THR_MAX
+                                        : {1'b0, thr_floor_int[THR_W-2:0]};
+  wire thr_floor_on = (thr_pmin != {MDT_PKMIN_W{1'b0}});
+  wire [THR_W-1:0] thr_t = (thr_floor_on && (thr_floor_thr > thr_t_sigma)) ? thr_floor_thr
+                                                                            : thr_t_sigma;
 
   reg [ENTRY_W-1:0] thr_write_data_q;
 
@@ -563,8 +630,12 @@ module mdt_pk_thr (
       thr_flags[thr_bank*FLAGS_W+:FLAGS_W] <= thr_head_flags;
       thr_chan[thr_bank*MDT_CHAN_W+:MDT_CHAN_W] <= thr_pil_head[MDT_PINFO_CHAN_LSB+:MDT_CHAN_W];
     end
+    if (thr_busy && thr_step == STEP_PRODUCTS) begin
+      thr_gain[thr_bank*MDT_GAIN_W+:MDT_GAIN_W] <= thr_exp_q;
+    end
     if (thr_busy && thr_step == STEP_ROOT) begin
-      thr_mean[thr_bank*MEAN_W+:MEAN_W] <= thr_mean_q;
+      thr_mean[thr_bank*MEAN_W+:MEAN_W]    <= thr_mean_q;
+      thr_floor[thr_bank*FLOOR_W+:FLOOR_W] <= thr_floor_q;
     end
     if (thr_busy && thr_step == STEP_ROOT + 1) begin
       thr_shift[thr_bank*SHIFT_W+:SHIFT_W] <= thr_shift_q;

@@ -6,6 +6,7 @@ module mdt_sdf_core (
     clk,
     rst_n,
     sch_snap,
+    core_plan_mask,
     core_in_valid,
     core_in_re,
     core_in_im,
@@ -19,9 +20,11 @@ module mdt_sdf_core (
   `include "mdt_defs.vh"
 
   parameter INVERSE = 0;
+  parameter SW = MDT_SB_W;
+  parameter TAG_W = 3;
 
-  localparam DW = MDT_DATA_W;
-  localparam SW = MDT_SB_W;
+  parameter DW = MDT_DATA_W;
+  localparam TAGS = 1 << TAG_W;
   localparam CFG_W = 3;
   localparam SLOTS = 5;
   localparam FIRST_STAGE = INVERSE ? 0 : MDT_STAGES - 1;
@@ -30,6 +33,7 @@ module mdt_sdf_core (
   input wire clk;
   input wire rst_n;
   input wire [2*MDT_SNAP_W-1:0] sch_snap;
+  input wire [TAGS*MDT_STAGES-1:0] core_plan_mask;
   input wire core_in_valid;
   input wire [DW-1:0] core_in_re;
   input wire [DW-1:0] core_in_im;
@@ -57,16 +61,27 @@ module mdt_sdf_core (
   assign st_in_im[FIRST_STAGE] = core_in_im;
   assign st_in_sb[FIRST_STAGE] = core_in_sb;
 
-  genvar k, j;
+  genvar k, j, t;
   generate
     for (k = 0; k < MDT_STAGES; k = k + 1) begin : g_stage
+
+      // bit k of every plan entry
+      wire [TAGS-1:0] scale_tab;
+      for (t = 0; t < TAGS; t = t + 1) begin : g_tag
+        assign scale_tab[t] = core_plan_mask[t*MDT_STAGES+k];
+      end
+
       mdt_sdf_bf #(
           .STAGE  (k),
-          .INVERSE(INVERSE)
+          .INVERSE(INVERSE),
+          .DW     (DW),
+          .SW     (SW),
+          .TAG_W  (TAG_W)
       ) u_bf (
           .clk         (clk),
           .rst_n       (rst_n),
           .sch_snap    (sch_snap),
+          .bf_scale_tab(scale_tab),
           .bf_in_valid (st_in_valid[k]),
           .bf_in_re    (st_in_re[k]),
           .bf_in_im    (st_in_im[k]),
@@ -87,7 +102,9 @@ module mdt_sdf_core (
 
       mdt_sdf_tw #(
           .SLOT   (j),
-          .INVERSE(INVERSE)
+          .INVERSE(INVERSE),
+          .DW     (DW),
+          .SW     (SW)
       ) u_tw (
           .clk            (clk),
           .rst_n          (rst_n),

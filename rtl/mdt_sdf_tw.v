@@ -29,9 +29,9 @@ module mdt_sdf_tw (
 
   parameter SLOT = 0;
   parameter INVERSE = 0;
+  parameter SW = MDT_SB_W;
 
-  localparam DW = MDT_DATA_W;
-  localparam SW = MDT_SB_W;
+  parameter DW = MDT_DATA_W;
   localparam KW = 2 * DW + SW;
   localparam POS_W = MDT_STAGES;
   localparam CFG_W = 3;
@@ -81,9 +81,17 @@ module mdt_sdf_tw (
   wire dn_want = (HAS_DN != 0) & tw_dn_in_valid & tw_dn_in_cfg[2] & (dn_log[0] == DN_ODD) &
                  (dn_log >= DN_MIN_LOG);
 
-  // Both positions want the slot only while a frame of the other parity
-  // drains; the downstream sample is then a flush sample and skips its twiddle.
-  wire dn_use = dn_want & ~up_use;
+  // The multiplier takes one sample a cycle and the pass delay another. A
+  // sample without a twiddle goes through the multiplier with w = 1, which
+  // is exact, whenever the multiplier is free, so one pass delay serves both
+  // positions. Both positions want the slot only while a frame of the other
+  // parity drains; the downstream sample is then a flush sample and passes
+  // without its twiddle.
+  wire up_in = (HAS_UP != 0) & tw_up_in_valid;
+  wire dn_in = (HAS_DN != 0) & tw_dn_in_valid;
+  wire mult_up_in = up_in & (up_use | ~(dn_in & dn_want));
+  wire mult_dn_in = dn_in & ~mult_up_in;
+  wire twiddle_on = mult_up_in ? up_use : dn_want;
 
   // --------------------------------------------------------------------------
   // Position counters, one per position
@@ -122,10 +130,15 @@ module mdt_sdf_tw (
   localparam S_UP_INDEX = HAS_UP ? S_UP : 1;
   localparam S_DN_INDEX = HAS_DN ? S_DN : 1;
 
-  wire [10:0] c0_index = up_use ? tw_index(up_pos, S_UP_INDEX) : tw_index(dn_pos, S_DN_INDEX);
-  wire c0_valid = up_use | dn_use;
-  wire [KW-1:0] c0_word = up_use ? {tw_up_in_sb, tw_up_in_im, tw_up_in_re} :
-                                   {tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re};
+  // The table holds the first octant at the step of the finer position
+  localparam S_MAX = (HAS_UP && (!HAS_DN || S_UP > S_DN)) ? S_UP : S_DN;
+  localparam ROM_W = S_MAX;
+
+  wire [10:0] c0_pick = mult_up_in ? tw_index(up_pos, S_UP_INDEX) : tw_index(dn_pos, S_DN_INDEX);
+  wire [10:0] c0_index = twiddle_on ? c0_pick : 11'd0;
+  wire c0_valid = mult_up_in | mult_dn_in;
+  wire [KW-1:0] c0_word = mult_up_in ? {tw_up_in_sb, tw_up_in_im, tw_up_in_re} :
+                                       {tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re};
 
   // --------------------------------------------------------------------------
   // Twiddle lookup
@@ -139,15 +152,26 @@ module mdt_sdf_tw (
   reg [TW_W-1:0] cos_s2, sin_s2, sum_s2, diff_s2;
 
   wire [8:0] fold_s1 = index_s1[8] ? 9'd256 - {1'b0, index_s1[7:0]} : {1'b0, index_s1[7:0]};
-  wire [TW_W-1:0] rom_cos, rom_sin, rom_sum, rom_diff;
+  wire [TW_W-1:0] rom_cos, rom_sin;
 
-  mdt_twiddle_rom u_rom (
-      .rom_index(fold_s1),
+  // the folded index is a multiple of 2^(9 - ROM_W), its low bits are zero
+  wire [ROM_W-1:0] rom_index = fold_s1[8:9-ROM_W];
+  generate
+    if (ROM_W < 9) begin : g_fold_low
+      wire [8-ROM_W:0] unused_fold_low = fold_s1[8-ROM_W:0];
+    end
+  endgenerate
+
+  mdt_twiddle_rom #(
+      .INDEX_W(ROM_W)
+  ) u_rom (
+      .rom_index(rom_index),
       .rom_cos  (rom_cos),
-      .rom_sin  (rom_sin),
-      .rom_sum  (rom_sum),
-      .rom_diff (rom_diff)
+      .rom_sin  (rom_sin)
   );
+
+  wire [TW_W-1:0] rom_sum = rom_cos + rom_sin;
+  wire [TW_W-1:0] rom_diff = rom_cos - rom_sin;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,7 +179,7 @@ module mdt_sdf_tw (
       route_up_s <= 6'd0;
     end else begin
       valid_s    <= {valid_s[5:1], c0_valid};
-      route_up_s <= {route_up_s[5:1], up_use};
+      route_up_s <= {route_up_s[5:1], mult_up_in};
     end
   end
 
@@ -267,16 +291,16 @@ module mdt_sdf_tw (
     sb_s5      <= sb_s4;
   end
 
-  localparam [PW-1:0] ROUND_BIT = 1 << (TW_FRAC - 1);
+  localparam [PW-1:0] ROUND_BIAS = (1 << (TW_FRAC - 1)) - 1;
   localparam TOP_LSB = TW_FRAC + DW - 1;
 
-  // (P + 2^14) >> 15, saturated when the bits above the result disagree
+  // P / 2^15 with ties to even, saturated when the bits above the result disagree
   function [DW:0] round_sat;
     input [PW-1:0] value;
     reg [PW-1:0] total;
     reg [PW-1:TOP_LSB] top;
     begin
-      total = value + ROUND_BIT;
+      total = value + ROUND_BIAS + {{(PW - 1) {1'b0}}, value[TW_FRAC]};
       top   = total[PW-1:TOP_LSB];
       if ((&top) | ~(|top)) round_sat = {1'b0, total[TOP_LSB:TW_FRAC]};
       else round_sat = {1'b1, total[PW-1], {(DW - 1) {~total[PW-1]}}};
@@ -298,57 +322,48 @@ module mdt_sdf_tw (
   wire [KW-1:0] mult_word = {out_sb_s6, out_im_s6, out_re_s6};
 
   // --------------------------------------------------------------------------
-  // Pass paths of the same latency
+  // Shared pass delay of the same latency, positions without a slot wired
   // --------------------------------------------------------------------------
-  wire up_pass_valid, dn_pass_valid;
-  wire [KW-1:0] up_pass_word, dn_pass_word;
+  wire pass_valid;
+  wire [KW:0] pass_word;
 
   generate
-    if (HAS_UP) begin : g_up_pass
-      mdt_sdf_dly #(
-          .WIDTH  (KW),
-          .LATENCY(LATENCY)
-      ) u_up_pass (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .dly_in_valid (tw_up_in_valid & ~up_use),
-          .dly_in_word  ({tw_up_in_sb, tw_up_in_im, tw_up_in_re}),
-          .dly_out_valid(up_pass_valid),
-          .dly_out_word (up_pass_word)
-      );
-    end else begin : g_up_wire
-      assign up_pass_valid = tw_up_in_valid;
-      assign up_pass_word  = {tw_up_in_sb, tw_up_in_im, tw_up_in_re};
-    end
+    if (HAS_UP && HAS_DN) begin : g_pass
+      wire pass_up_in = up_in & ~mult_up_in;
+      wire pass_dn_in = dn_in & ~mult_dn_in;
 
-    if (HAS_DN) begin : g_dn_pass
       mdt_sdf_dly #(
-          .WIDTH  (KW),
+          .WIDTH  (KW + 1),
           .LATENCY(LATENCY)
-      ) u_dn_pass (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .dly_in_valid (tw_dn_in_valid & ~dn_use),
-          .dly_in_word  ({tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re}),
-          .dly_out_valid(dn_pass_valid),
-          .dly_out_word (dn_pass_word)
+      ) u_pass (
+          .clk(clk),
+          .rst_n(rst_n),
+          .dly_in_valid(pass_up_in | pass_dn_in),
+          .dly_in_word  (pass_up_in ? {1'b1, tw_up_in_sb, tw_up_in_im, tw_up_in_re} :
+                                      {1'b0, tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re}),
+          .dly_out_valid(pass_valid),
+          .dly_out_word(pass_word)
       );
-    end else begin : g_dn_wire
-      assign dn_pass_valid = tw_dn_in_valid;
-      assign dn_pass_word  = {tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re};
+    end else begin : g_no_pass
+      assign pass_valid = 1'b0;
+      assign pass_word  = {(KW + 1) {1'b0}};
     end
   endgenerate
 
   wire take_up = mult_valid & mult_up;
   wire take_dn = mult_valid & ~mult_up;
-  wire [KW-1:0] up_word = take_up ? mult_word : up_pass_word;
-  wire [KW-1:0] dn_word = take_dn ? mult_word : dn_pass_word;
+  wire pass_up = pass_valid & pass_word[KW];
+  wire pass_dn = pass_valid & ~pass_word[KW];
+  wire [KW-1:0] up_wire = {tw_up_in_sb, tw_up_in_im, tw_up_in_re};
+  wire [KW-1:0] dn_wire = {tw_dn_in_sb, tw_dn_in_im, tw_dn_in_re};
+  wire [KW-1:0] up_word = !HAS_UP ? up_wire : take_up ? mult_word : pass_word[KW-1:0];
+  wire [KW-1:0] dn_word = !HAS_DN ? dn_wire : take_dn ? mult_word : pass_word[KW-1:0];
 
-  assign tw_up_out_valid = up_pass_valid | take_up;
+  assign tw_up_out_valid = HAS_UP ? (take_up | pass_up) : tw_up_in_valid;
   assign tw_up_out_re = up_word[DW-1:0];
   assign tw_up_out_im = up_word[2*DW-1:DW];
   assign tw_up_out_sb = up_word[KW-1:2*DW];
-  assign tw_dn_out_valid = dn_pass_valid | take_dn;
+  assign tw_dn_out_valid = HAS_DN ? (take_dn | pass_dn) : tw_dn_in_valid;
   assign tw_dn_out_re = dn_word[DW-1:0];
   assign tw_dn_out_im = dn_word[2*DW-1:DW];
   assign tw_dn_out_sb = dn_word[KW-1:2*DW];

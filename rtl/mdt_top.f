@@ -28,11 +28,14 @@ rtl/mdt_sdf_dly.v
 rtl/mdt_sdf_bf.v
 rtl/mdt_sdf_tw.v
 rtl/mdt_sdf_core.v
+rtl/mdt_sdf_plan.v
 rtl/mdt_ffw.v
 rtl/mdt_xsp.v
 rtl/mdt_fiv.v
 rtl/mdt_sqrt.v
 rtl/mdt_pk_thr.v
+rtl/mdt_pk_cand.v
+rtl/mdt_pk_rec.v
 rtl/mdt_pk.v
 rtl/mdt_lane.v
 rtl/mdt_wr.v

@@ -12,19 +12,21 @@ CFG_PK_SEP bins, and turns the first four into echo records with an
 interpolated range, the amplitude and the signal to noise ratio. A channel
 with no echo gives one no-echo record.
 
-The unit has three parts:
+The unit has four parts, one module each:
 
 * ``mdt_pk_thr`` computes the 16 segment thresholds of a channel from the
-  channel summary of ``mdt_pil`` and the filter weights of ``mdt_fir``. It
-  works while the previous channel streams and writes a table with two
-  banks, one per channel in flight.
-* The detection pipeline in ``mdt_pk`` keeps a three-sample window of the
-  data samples, tests each lag, applies the lag limits and the separation
-  rule, and issues at most one echo a cycle to the record pipeline.
-* The record pipeline interpolates with ``mdt_div``, forms the SNR with a
-  second ``mdt_div``, and holds a channel's records in an output queue until
-  the channel's last sample has been seen, because the ASAT flag covers the
+  channel summary of ``mdt_pil``, the filter weights of ``mdt_fir`` and the
+  gain exponent of ``mdt_ffw``. It works while the previous channel streams
+  and writes a table with two banks, one per channel in flight.
+* ``mdt_pk_cand`` keeps a three-sample window of the data samples, tests each
+  lag, applies the lag limits and the separation rule, and issues at most
+  one echo a cycle.
+* ``mdt_pk_rec`` forms the interpolation and SNR operands of each echo,
+  collects the two quotients and holds a channel's records until the
+  channel's last sample has been seen, because the ASAT flag covers the
   whole channel.
+* ``mdt_pk`` connects them and holds the one ``mdt_div`` of the unit, which
+  the threshold ratios, the interpolation offsets and the SNR share.
 
 ``mdt_sqrt`` (pipelined square root) and ``mdt_div`` (pipelined restoring
 divider) are both one result bit per stage with a valid pipeline and a
@@ -47,8 +49,11 @@ fiv_sb           in    MDT_SB_W     side-band of the sample
 pil_info_valid   in    1            channel summary valid (pulse)
 pil_info         in    MDT_PINFO_W  channel summary
 fir_info_valid   in    1            filter weights valid (pulse)
-fir_info         in    MDT_FINFO_W  W1, W2 and weight length
-sch_snap         in    2 x 332      frame snapshots, slot 0 in the low half
+fir_info         in    MDT_FINFO_W  W1, W2, weight length and C_max
+ffw_gain_valid   in    1            gain exponent valid (pulse, one per data
+                                    job)
+ffw_gain         in    8            gain exponent g, signed
+sch_snap         in    2 x 341      frame snapshots, slot 0 in the low half
 pk_rec_valid     out   1            record valid
 pk_rec_data      out   128          record
 pk_rec_last      out   1            last record of the channel
@@ -64,7 +69,8 @@ This section defines every result of the unit bit-exactly. All quantities
 are integers. ``floor`` rounds toward minus infinity, ``a >> s`` is a
 floor division by 2^s (arithmetic for signed values), ``isqrt(x)`` is the
 largest integer r with r^2 <= x, and ``satW(x)`` clamps x to the range of a
-W-bit two's complement number (signed) or of W bits (unsigned), as stated.
+W-bit two's complement number, ``satWu(x)`` to the range 0 to 2^W - 1.
+``x 2^s`` with a negative s means floor(x / 2^-s).
 
 3.1 Inputs
 ----------
@@ -79,35 +85,44 @@ Symbol     Definition
 n          log2 N = 8 + size code, N = CFG_BINS
 S          CFG_SHOTS (1 to 4,095)
 K          CFG_PK_K as an 8-bit integer (U4.4, so K/16 sigmas)
-SEP        CFG_PK_SEP
+SEP        CFG_PK_SEP (1 to 63)
+PMIN       CFG_PK_MIN (0 to 255)
 CODED      CFG_MODE bit 0
+g          ``ffw_gain`` of the channel's data job, 8-bit signed
 bg         pil_info ``bg``, 20-bit unsigned (U12.8)
 D_s        pil_info ``dseg`` field s, 12-bit unsigned, s = 0 to 15
 W1         fir_info W1, 24-bit signed
 W2         fir_info W2, 40-bit unsigned
 L          fir_info weight length, 9-bit unsigned
+C_max      fir_info C_max, 16-bit unsigned
 W          window length: L in CODED mode, 16 in PULSE mode
 W'         max(W, 1), used wherever the window enters a lag rule
 c[k]       the channel's k-th data sample, 18-bit signed, k = 0 to N-1
 ========== =================================================================
 
+The gains arrive one per data job in job order, also in PULSE mode, and are
+matched to the channel summaries by order.
+
 3.2 Gain exponent
 -----------------
 
-The path gain is G = 2^e. In PULSE mode e = -CFG_FIR_SHIFT. In CODED mode::
+The path gain of a channel is G = 2^e with
 
-    e = n - 2 pop(CFG_SCALE_FWD[n-1:0]) - CFG_SCALE_XSP - pop(CFG_SCALE_INV[n-1:0])
+    e = g                 in CODED mode
+    e = -CFG_FIR_SHIFT    in PULSE mode (the received g is discarded)
 
-where pop counts the set bits, so only the bits of stages active at N count.
-e lies between -53 and 11.
+so e lies between -128 and 127. Thresholds, amplitudes and SNR are in the
+units of the channel's own samples, and every echo record carries e in its
+``gain`` field.
 
 3.3 Channel terms
 -----------------
 
-The mean term is kept in correlation units with 8 fractional bits::
+The mean and sigma terms and the floor are kept in correlation units with 8
+fractional bits. The mean term is::
 
     M    = bg * W1                         (exact, signed)
-    mean = sat36(M * 2^(e + 4))            (e + 4 < 0: M >> -(e + 4); signed 36 bit)
+    mean = sat28(M * 2^(e + 4))            (signed 28 bit)
 
 The variance term is split into a channel root and a segment factor. The
 product P = bg * W2 (exact, below 2^60) is normalized to 28 bits by an even
@@ -117,6 +132,14 @@ shift::
     r0   = isqrt(P >> 2x)                  (14 bits)
     y    = x + e                           (signed)
 
+The detection floor is::
+
+    F    = sat28u(PMIN * C_max * 2^(e + 12))
+    Fint = min(F >> 8, 131,071)
+
+F is 16 G PMIN C_max with 8 fractional bits, rounded down. With PMIN = 0
+both are 0.
+
 3.4 Segment thresholds
 ----------------------
 
@@ -124,17 +147,20 @@ For each segment s = 0 to 15::
 
     R_s     = floor(S * 2^16 / D_s)        (D_s > 0; D_s = 0 gives 2^28 - 1, forced)
     f_s     = isqrt(R_s)                   (14 bits, 256 sqrt(S / D_s))
-    sigma_s = sat32u(floor(r0 * f_s * 2^y))
-    T_s     = sat18((mean + ((K * sigma_s) >> 4)) >> 8)
+    sigma_s = sat28u(r0 * f_s * 2^y)
+    T'_s    = sat18((mean + ((K * sigma_s) >> 4)) >> 8)
+    T_s     = max(T'_s, Fint)              if PMIN > 0
+            = T'_s                         if PMIN = 0
+    den_s   = max(sigma_s, F)
 
 The background bg counts photons per bin with 8 fractional bits, while the
 samples carry 16 units per photon (U12.4), so the mean term is 16 G bg W1
 and one Poisson standard deviation of the filtered samples is
 16 G sqrt(bg W2 S / D_s). CFG_PK_K therefore counts whole standard
-deviations. sigma_s is 16 G sqrt(bg W2 S / D_s) in correlation units with 8 fractional bits,
-truncated at the two square roots and the final shift. T_s is the integer
-threshold in correlation units, saturated to -131,072 .. 131,071, the
-range of the samples.
+deviations. sigma_s is that deviation with 8 fractional bits, truncated at
+the two square roots and the final shift. T_s is the integer threshold in
+correlation units, saturated to -131,072 .. 131,071, the range of the
+samples. den_s is the SNR denominator of section 3.8.
 
 3.5 Local maxima
 ----------------
@@ -153,27 +179,26 @@ and is a candidate when every condition below holds:
 
 A missing neighbour at lag 0 or at lag N - 1 counts as passed. A lag is an
 edge when k = 0, k = N - 1, or (PULSE and k > N - 16). Two candidates are
-always at least two lags apart.
+always at least two lags apart. A lag that fails a condition is no
+candidate and removes nothing in section 3.6.
 
 3.6 Separation and echo order
 -----------------------------
 
-The candidates are taken in ascending lag with a pending candidate p
-(initially none) and an echo count (initially 0):
+Of two candidates whose lags differ by less than SEP, the one with the
+smaller c is removed, and of two with equal c the one at the higher lag is
+removed. A removed candidate still removes others, so the rule is applied
+to every pair of the original candidates at once. The remaining candidates
+are the echoes, and the first four in ascending lag are reported with index
+0 to 3. A channel with NOTPL or NOBG has no candidates.
 
-#. While the count is 4 every candidate is ignored.
-#. With no pending candidate, the candidate becomes pending.
-#. A candidate m with lag(m) - lag(p) < SEP replaces p only if c(m) > c(p).
-   On a tie p stays, so the nearer maximum wins.
-#. A candidate m with lag(m) - lag(p) >= SEP makes p an echo (index = the
-   count, then the count is incremented) and becomes pending itself, unless
-   the count has reached 4.
-#. After lag N - 1 a pending candidate becomes an echo if the count is
-   below 4.
+Equivalently, candidate m survives when c(m) > c(j) for every candidate j
+with lag(m) - SEP < lag(j) < lag(m), and c(m) >= c(j) for every candidate j
+with lag(m) < lag(j) < lag(m) + SEP.
 
-Echoes are therefore in ascending range, at least SEP lags apart, and at most
-four. The rule is applied in stream order, so a maximum dropped in favour of
-a larger pending one does not suppress later maxima.
+For example, with SEP = 4 and candidates at lags 10, 13 and 16 with values
+9, 8 and 7, lag 13 is removed by lag 10 and lag 16 by lag 13, so only lag
+10 is an echo.
 
 3.7 Interpolation and range
 ---------------------------
@@ -193,14 +218,15 @@ offset 0.
 3.8 SNR
 -------
 
-With sigma_s of the echo's segment::
+With the channel's mean and den_s of the echo's segment s = seg(k)::
 
     num = 256 c0 - mean                    (signed)
     snr = 0                                if num <= 0
-        = 65,535                           if num >= 256 sigma_s
-        = floor(256 num / sigma_s)         otherwise
+        = 65,535                           if num >= 256 den_s
+        = floor(256 num / den_s)           otherwise
 
-snr is U8.8, (c0 - 16 G bg W1) / (16 G sqrt(bg W2 S / D_s)).
+snr is U8.8, (c0 - 16 G bg W1) / max(16 G sqrt(bg W2 S / D_s), F). A zero
+den_s with a positive num gives 65,535.
 
 3.9 Flags and records
 ---------------------
@@ -226,10 +252,11 @@ has none.
 
 The record fields follow the Interface Specification, section "Records".
 An echo record has type 1, the channel of the samples, the echo index, the
-flags, the snapshot FRAME number, snr, range and amplitude c0 (18-bit signed
-in bits 113:96). A no-echo record has type 2, index 0, the flags and the
-FRAME number, and zero snr, range and amplitude. Every other bit is zero.
-The last record of a channel has ``pk_rec_last`` set.
+flags, e in ``gain`` (8-bit two's complement), the snapshot FRAME number,
+snr, range and amplitude c0 (18-bit signed in bits 113:96). A no-echo record
+has type 2, index 0, the flags and the FRAME number, and zero gain, snr,
+range and amplitude. Every other bit is zero. The last record of a channel
+has ``pk_rec_last`` set.
 
 4 Pipeline and timing
 =====================
@@ -242,32 +269,55 @@ Stage       Work
 s1          input register, DATA samples only
 window      lag counter, three-sample window, threshold table read
 s2          threshold, neighbour, lag-limit and dead-window tests
-s3          separation rule and echo count, echo issue
-r0 to r3    interpolation operands, sigma (multiply and shift), SNR range
-            check
-divide      ``mdt_div`` for the offset (8 stages) and the SNR (16 stages),
-            side by side
-queue       8-entry output queue, record packing, output register
+s3          separation ring and pending survivor, echo count, echo issue
+r1          interpolation operands, issued to the divider
+r2          sigma (multiply and shift), den_s and the SNR numerator
+r3          SNR range check, SNR operation queue, record slot, channel word
+divide      the shared ``mdt_div`` (28 stages), interpolation and SNR
+queue       8-slot record queue, record packing, output register
 =========== ================================================================
 
-The threshold engine starts a channel when its summary and weights are at
-the queue heads and a table bank is free. It forms M and P one bg bit a
-cycle (20 cycles), feeds the 16 ratios S 2^16 / D_s into a 28-stage
-``mdt_div`` and the normalized P into a 14-stage ``mdt_sqrt``, and writes
-one table entry (T_s and f_s) a cycle as the roots leave the square root.
-A bank is released to the engine when the channel's last lag has been
-tested.
+The separation stage keeps the candidates of the last SEP - 1 lags in a
+32-entry ring, in lag order. A candidate is compared with every ring entry
+at once, and it survives the earlier candidates when no entry still inside
+its window is as large. At most one survivor is pending, because a later
+survivor inside SEP is larger than it and replaces it. The pending survivor
+becomes an echo when SEP lags have passed without such a replacement, or at
+the channel end. Ring entries leave when SEP lags old, at most one a cycle,
+because candidates are at least two lags apart.
+
+The channel's last echo is known only at the channel end. If it has already
+been issued, the record stage marks its queue slot as the last one then.
+The record stage reads the pending survivor in the cycle of the issue,
+before a new survivor can replace it.
+
+The threshold engine starts a channel when its summary, weights and gain
+are at the queue heads and a table bank is free. It forms M, P and
+PMIN C_max one multiplier bit a cycle (20 cycles), feeds the 16 ratios
+S 2^16 / D_s to the shared divider and the normalized P into a 14-stage
+``mdt_sqrt``, and writes one table entry (T_s and f_s) a cycle as the roots
+leave the square root. The record stage reads each channel term in the
+stage that needs it, and releases the bank when the channel's end passes
+r3.
+
+The divider takes one operation a cycle. The interpolation of a record is
+issued from r1 and always gets it. The SNR operation waits in a 3-entry
+queue for a cycle without an interpolation, and the ratios take the
+remaining cycles. A channel has at most four echoes, and each needs two
+slots, so the ratios are held for at most a few cycles. Offsets and SNR
+quotients each return in record order and fill the record's queue slot.
 
 The summary of a channel must reach ``mdt_pk`` at least 120 cycles before
-the channel's first data sample, and the weights no later than the summary.
-In the lane both arrive about N - 64 cycles ahead. At most two summaries and
-two weight sets may wait. The engine is busy for 64 cycles a channel, and
-the case ``late_info`` runs 16 channels back to back with every summary 122
-cycles ahead (both measured by ``make test-pk``).
+the channel's first data sample, and the weights and the gain no later than
+the summary. In the lane the gain comes first, about 2N cycles ahead, and
+the summary about N - 64 cycles ahead. At most two summaries, two weight
+sets and three gains may wait. The engine is busy for 64 to 72 cycles a
+channel, and the case ``late_info`` runs 16 channels back to back with every
+summary 120 cycles ahead (both measured by ``make test-pk``).
 
 A channel's records are held until its last sample has been tested, because
 ASAT covers the whole channel. They then leave at most one a cycle, the
-last of them at most 31 cycles after the channel's last sample (measured by
+last of them at most 39 cycles after the channel's last sample (measured by
 ``make test-pk``).
 
 5 Divider and square root
@@ -277,8 +327,9 @@ last of them at most 31 cycles after the channel's last sample (measured by
 restoring step a stage. It has QUOTIENT_W stages, takes one operation a
 cycle and returns it QUOTIENT_W cycles later with its tag. The caller must
 keep dividend >> QUOTIENT_W below the divisor, so the quotient fits. A zero
-divisor gives an all-ones quotient. ``mdt_sqrt`` computes floor(sqrt(x)) of a
-RADICAND_W-bit value with one root bit a stage, RADICAND_W / 2 stages.
+divisor with dividend >> QUOTIENT_W equal to zero gives an all-ones
+quotient. ``mdt_sqrt`` computes floor(sqrt(x)) of a RADICAND_W-bit value
+with one root bit a stage, RADICAND_W / 2 stages.
 
 The following table lists the parameters.
 
@@ -312,21 +363,41 @@ div_remainder  out   DIVISOR_W   remainder
 div_out_tag    out   TAG_W       tag of the result
 ============== ===== =========== =============================================
 
-The unit uses three dividers: 28/12 bits with 28 stages for the ratios, 27/21
-bits with 8 stages for the offset and 46/32 bits with 16 stages for the SNR.
+The unit has one divider of 36/28 bits with 28 stages. Its 2-bit tag names
+the operation, and the quotients return in issue order. The following table
+gives the operations.
+
+=============== ============================ ============ ==================
+Operation       Dividend                     Divisor      Quotient
+=============== ============================ ============ ==================
+ratio           S 2^16 (28 bits)             D_s          R_s, 28 bits
+interpolation   256 u + v (27 bits)          2 v          q, 0 to 128
+SNR             256 num (36 bits)            den_s        snr, below 2^16
+=============== ============================ ============ ==================
+
+An edge echo and a no-echo record divide 0 by 1, and so does an SNR that is
+0 or 65,535 by section 3.8, so every record takes exactly two slots.
 
 6 Verification
 ==============
 
 The unit bench ``pk`` drives ``mdt_pk`` with channel jobs and compares every
 record bit for bit with a transaction-level model written from section 3.
-Flush and template samples with random contents and side-band, random gaps
-and random idle bus values are mixed into the stream. The bound checker
-``mdt_pk_chk`` asserts range order within a channel, the echo index, at most
-four echoes, one ``pk_rec_last`` per data job, threshold banks ready at each
-channel's first sample, at most two waiting summaries, and one issue a
-cycle. The bench ``pk_arith`` checks ``mdt_div`` in four shapes and
-``mdt_sqrt`` in two against integer arithmetic.
+The model applies the separation rule of section 3.6 to every pair of
+candidates, not in stream order. Flush and template samples with random
+contents and side-band, random gaps and random idle bus values are mixed
+into the stream. A PULSE job's gain word carries random bits, which the unit
+must ignore.
+
+The bound checkers assert range order within a channel, the echo index, at
+most four echoes, a zero gain in no-echo records, one ``pk_rec_last`` per
+data job, threshold banks ready at each channel's first sample, at most two
+waiting summaries and weight sets and three waiting gains, a legal
+CFG_PK_SEP, room in the separation ring and the record queue, one issue a
+cycle, quotients that fit the divider, each offset ahead of its SNR, and the
+divider given to the interpolation in r1 and then to a waiting SNR. The bench ``pk_arith`` checks ``mdt_div``
+in four shapes, the unit's 36/28/28 among them, and ``mdt_sqrt`` in two
+against integer arithmetic.
 
 The following table lists the cases.
 
@@ -336,7 +407,9 @@ Case              Stimulus
 single            one interpolated peak
 double            maxima inside and beyond CFG_PK_SEP, larger one winning
 tie               equal maxima inside CFG_PK_SEP, two-sample plateau
-many              six peaks and a chain of 127 maxima, four echoes kept
+many              six peaks, four echoes kept, and a falling chain of 127
+                  maxima two lags apart with SEP 4, which keeps only the
+                  first (the earlier stream-order rule kept 1, 5, 9 and 13)
 edges             lag 0, lag N - 16, above N - 16 and lag N - 1 in PULSE,
                   lag 0 and N - 1 in CODED
 coded_lag         CODED maxima at N - L and above, L = 0
@@ -346,16 +419,36 @@ flags             HSAT, CLAMP, ASAT in mid channel, on the first and on the
                   last sample, four early echoes held for a late ASAT
 snr               thresholds and SNR inside the U8.8 range
 formula           model thresholds against the real-valued formula, 1 %
-random_N          random settings and data around the thresholds, every N
+random_N          random settings, gains and floors, data around the
+                  thresholds, every N
 random_gaps       60 % gaps
 random_mixed      sizes changing between frames, weights two jobs ahead
 random_coarse     samples within a few steps of the threshold, many ties
 b2b_256           16 channels back to back at N = 256, no gaps
-b2b_fir_early     the same with the weights two channels ahead
+b2b_fir_early     the same with the weights and gains two channels ahead
 late_info         the same with every summary 120 cycles ahead
 reset_mid         reset in mid channel, then a clean run
 float             range against parabolic interpolation on float64 samples
+chains            rising, falling, equal and rising-then-falling chains of
+                  2 to 6 maxima at spacings SEP - 1, SEP and SEP + 1 for SEP
+                  3, 4 and 9, maxima at lag 0 and N - 1 with a neighbour
+                  inside SEP, and the example of section 3.6
+random_sep        10,000 channels of 256 bins, SEP 1 to 9, clusters of
+                  maxima with few distinct heights, at either end now and
+                  then
+floor             zero background, single-photon maxima below the floor and
+                  a 3-photon maximum above it (CFG_PK_MIN 2), the same
+                  maximum exactly at the floor (3), and the floor off (0)
+exponents         one channel at g = -2, 0 and 3 with its samples scaled by
+                  2^g, gains two jobs ahead
 ================= ===========================================================
+
+The expected echoes of ``chains``, ``floor`` and the directed cases are also
+written out by hand and compared with the model. ``random_sep`` counts the
+candidates removed only by a removed candidate, which a single pending
+maximum would keep, and fails below 500. ``exponents`` requires equal
+echoes, ranges, SNR and flags at the three exponents, amplitudes in the
+ratio 2^g and the gain field equal to g.
 
 The float case uses Gaussian and triangular pulses of 1 to 4 bins width at
 random sub-bin positions with a peak SNR of 10 to 40, at every N. The float
@@ -370,17 +463,15 @@ parabolic vertex. The requirement is a range within 1/16 bin on at least
 The following list gives behaviour that verification should expect and
 that differs from a plain reading of the detection rules.
 
-* The separation rule works in stream order against one pending maximum
-  (section 3.6). A maximum dropped in favour of a larger pending one does
-  not suppress later maxima, and in a chain of rising maxima closer than
-  CFG_PK_SEP only the last survives. A height-ordered search (as in SciPy
-  ``find_peaks`` with ``distance``) can keep a different set in such chains.
 * A CODED maximum at lag 0 does not look at c[N - 1], although the
   correlation is circular. It is reported as an edge.
-* The mean and sigma terms saturate at 36 and 32 bits (section 3.3 and
-  3.4), far above any threshold inside the 18-bit sample range. Only a
-  strongly negative mean term (a template with a negative sum and a large
-  background) can differ from the real-valued formula there.
+* The mean, sigma and floor terms saturate at 28 bits (section 3.3 and
+  3.4), four times the sample range and more. Only a strongly negative mean
+  term (a template with a negative sum and a large background) can differ
+  from the real-valued formula there.
+* A sample equal to the threshold is not above it, so with zero background
+  a maximum of exactly CFG_PK_MIN photons on the largest coefficient is not
+  reported.
 * The unit does not stall the stream. A summary that arrives later than
   section 4 allows leaves the channel with the previous bank's thresholds,
   and the bound checker reports it.

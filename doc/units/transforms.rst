@@ -23,48 +23,82 @@ same hardware serves 256 to 2,048 points. Stages with 2^k >= N are inactive
 and pass samples through their pipeline registers. Five twiddle slots are
 shared between the pairings of odd and even L.
 
+Every job gets its own scaling plan. A small sequential engine in
+``mdt_ffw`` works it out from the job's bounds while the first samples
+enter, and completes the product shift and the inverse halvings when the
+job's first spectrum sample leaves, once the template spectrum's peak is
+known. The plan follows the job: the forward halvings to the stages of
+``mdt_ffw``, the product shift to ``mdt_xsp`` and the inverse halvings to
+``mdt_fiv``. The engine also gives the job's gain exponent to ``mdt_pk``.
+The inverse transform carries three fraction bits.
+
 The stream is valid-qualified and has no back-pressure. A stage moves only
 on a valid sample, so gaps are allowed anywhere. The pipeline registers run
 freely, so a valid input always leaves the unit a fixed number of cycles
-later. Side-band fields travel with the samples through the feedback
-memories.
+later.
 
 The submodules are listed in the following table.
 
 ================ ===============================================================
 Module           Contents
 ================ ===============================================================
-mdt_ffw          input stage, 11 forward stages, 5 twiddle slots
-mdt_fiv          input stage, 11 inverse stages, 5 twiddle slots, real output
+mdt_ffw          input stage, plan engine, plan table, 11 forward stages,
+                 5 twiddle slots
+mdt_fiv          plan table, 11 inverse stages of 21 bits, 5 twiddle slots,
+                 output rounding of the real part
 mdt_xsp          template spectrum RAM, spectrum product, shift and saturation
+mdt_sdf_plan     plan engine: bounds, product shift, inverse plan and gain
+mdt_sdf_core     11 stages and 5 slots of one transform
 mdt_sdf_bf       one SDF butterfly stage (flops for 2^k <= 64, RAM above)
 mdt_sdf_tw       one twiddle slot with its own twiddle table
-mdt_twiddle_rom  first-octant twiddle table (generated)
+mdt_sdf_dly      pass delay of a twiddle slot
+mdt_twiddle_rom  first-octant twiddle tables, one per slot size (generated)
 ================ ===============================================================
 
 2 Ports
 =======
 
 The ports are those of the lane units in the Microarchitecture document,
-section "Lane units", plus ``clk`` and ``rst_n``. The following table lists
-them for ``mdt_ffw``. ``mdt_xsp`` and ``mdt_fiv`` have the same form with
-the prefixes changed, and ``mdt_fiv`` has the single output ``fiv_data``
-(the real part).
+section "Lane units", plus ``clk``, ``rst_n`` and the plan ports of this
+section. The following table lists them for ``mdt_ffw``.
 
-============ ===== ============ ==============================================
-Port         Dir   Width        Description
-============ ===== ============ ==============================================
-clk          in    1            clock
-rst_n        in    1            reset, active low
-fir_valid    in    1            input sample valid
-fir_data     in    18           input sample, signed
-fir_sb       in    MDT_SB_W     side-band of the input sample
-sch_snap     in    2 x 332      both frame snapshots
-ffw_valid    out   1            output sample valid
-ffw_re       out   18           real part, signed
-ffw_im       out   18           imaginary part, signed
-ffw_sb       out   MDT_SB_W     side-band of the output sample
-============ ===== ============ ==============================================
+============== ===== ============ ============================================
+Port           Dir   Width        Description
+============== ===== ============ ============================================
+clk            in    1            clock
+rst_n          in    1            reset, active low
+fir_valid      in    1            input sample valid
+fir_data       in    18           input sample, signed
+fir_sb         in    MDT_SB_W     side-band of the input sample
+fir_scale      in    MDT_XS_W     bounds S, M and template shift e, valid
+                                  with the first sample of a job
+sch_snap       in    2 x 341      both frame snapshots
+ffw_valid      out   1            output sample valid
+ffw_re         out   18           real part, signed
+ffw_im         out   18           imaginary part, signed
+ffw_sb         out   MDT_SB_W     side-band of the output sample
+ffw_plan       out   17           plan of the output sample's job
+ffw_gain_valid out   1            gain exponent valid (pulse)
+ffw_gain       out   MDT_GAIN_W   gain exponent g, signed
+============== ===== ============ ============================================
+
+``mdt_xsp`` has the inputs ``ffw_*`` (``ffw_plan`` included) and
+``sch_snap`` and the outputs ``xsp_valid``, ``xsp_re``, ``xsp_im``,
+``xsp_sb`` and ``xsp_plan``. ``xsp_re`` and ``xsp_im`` are MDT_IDATA_W (21)
+bits wide, in 1/8 LSB. ``mdt_fiv`` has the inputs ``xsp_*`` (``xsp_plan``
+included) and ``sch_snap`` and the outputs ``fiv_valid``, ``fiv_data`` (the
+real part, 18 bits) and ``fiv_sb``. ``xsp_plan`` is read with the sample
+that has ``first`` set. ``mdt_xsp`` reads ``ffw_plan`` four and six cycles
+after that sample has left ``mdt_ffw`` (section 5), when ``ffw_plan`` still
+shows the same job. The fields of a plan word are given in the following
+table.
+
+========== ======= ============================================================
+Field      Bits    Meaning
+========== ======= ============================================================
+inv_mask   10:0    bit k set: the inverse stage with delay 2^k halves
+shift      16:11   product shift s of ``mdt_xsp`` (``ffw_plan`` only)
+========== ======= ============================================================
 
 The parameter ``MAX_BINS`` (2,048) is accepted for the lane wrapper. The
 datapath is built for 2,048 points.
@@ -73,9 +107,17 @@ datapath is built for 2,048 points.
 ============
 
 This section gives the arithmetic bit-exactly. All values are two's
-complement integers. "Saturate to 18 bits" clamps to [-131072, 131071] and,
-if the value changed, sets the sample's ``asat`` side-band bit. "x >> s" is
-an arithmetic shift right (floor division by 2^s).
+complement integers. "Saturate to w bits" clamps to [-2^(w-1), 2^(w-1) - 1].
+The forward transform and the template spectrum use 18-bit samples. The
+inverse transform uses 21-bit samples in 1/8 LSB (18 integer and 3 fraction
+bits), from the output of ``mdt_xsp`` to the output rounding of
+``mdt_fiv``. "x >> s" is an arithmetic shift right (floor division by 2^s).
+RNE_s(v) is v / 2^s rounded to the nearest integer, with ties to the even
+integer:
+
+    RNE_s(v) = (v + 2^(s-1) - 1 + ((v >> s) mod 2)) >> s    for s >= 1,
+
+and RNE_0(v) = v.
 
 3.1 Settings
 ------------
@@ -85,23 +127,75 @@ named by the side-band ``snap`` bit of a sample with ``first`` set, and uses
 them for that sample and all later ones. The settings used are listed in the
 following table.
 
-============== ================================================================
-Setting        Use
-============== ================================================================
-CFG_BINS       L = 8 + size code, N = 2^L
-CFG_MODE[0]    CODED (1) or PULSE (0)
-CFG_SCALE_FWD  bit k set: the forward stage with delay 2^k halves its output
-CFG_SCALE_INV  bit k set: the inverse stage with delay 2^k halves its output
-CFG_SCALE_XSP  product shift of mdt_xsp, s = CFG_SCALE_XSP + 2
-============== ================================================================
+================== ============================================================
+Setting            Use
+================== ============================================================
+CFG_BINS           L = 8 + size code, N = 2^L
+CFG_MODE[0]        CODED (1) or PULSE (0)
+CFG_SCALE_FWD.AUTO per-job plan (1) or register masks (0), section 3.2
+CFG_SCALE_FWD      forward mask, used with AUTO clear
+CFG_SCALE_INV      inverse mask, used with AUTO clear
+CFG_SCALE_XSP      product shift s = CFG_SCALE_XSP + 2, used with AUTO clear
+================== ============================================================
 
-3.2 Stage sequence
+3.2 Job plan
+------------
+
+The plan of a job is a forward mask, a product shift s and an inverse mask.
+Bit k of a mask set means that the stage with delay 2^k halves in the
+compute phase of that job (section 3.4). ``mdt_ffw`` works the plan out
+from the settings of the job's first sample, the word ``fir_scale`` given
+with that sample (S in bits 27:0, M in bits 44:28, e in bits 49:45) and
+the stored template values S_t, M_t, e_t, H_t and T_pk. The rules are those
+of the Interface Specification, section 9.1, with n = L and LIM = 130,816.
+LIM applies to the integer part of the 21-bit inverse samples.
+
+With AUTO set, let H_0 = 0 and H_i the least H >= 0 with min(S, M 2^i) <=
+LIM 2^H for i = 1 to n. Forward stage i in processing order (delay
+2^(n - i)) halves when H_i > H_(i-1). The forward exponent is H_n. With AUTO
+clear, the forward mask is CFG_SCALE_FWD bits n-1 to 0 and the forward
+exponent the number of its set bits.
+
+A CODED template job sets the stored values: S_t = S, M_t = M, H_t its
+forward exponent, e_t = e with AUTO set or 2 with AUTO clear, and T_pk, the
+largest abs(re) + abs(im) over the conjugated 18-bit spectrum samples that
+``mdt_xsp`` stores (section 3.7). Its product shift and inverse mask are
+zero. The stored values are zero after reset, and a data job uses those of
+the last template job that entered ``mdt_ffw`` before it, whatever AUTO bit
+that job had.
+
+A data job with AUTO set has the forward exponent H_x. With P = S min(S_t,
+T_pk 2^H_t) and C = min(S M_t, M S_t), the product shift s is the least s
+>= 0 with P <= LIM 2^(H_x + H_t + s), and T = s + H_x + H_t. Let HI_0 = 0
+and HI_i the least H >= 0 with min(N C, 2^i P) <= LIM 2^(H + T). Inverse
+stage i in processing order (delay 2^(i - 1)) halves when HI_i > HI_(i-1).
+With AUTO clear, the inverse mask is CFG_SCALE_INV bits n-1 to 0 and s =
+CFG_SCALE_XSP + 2.
+
+The gain exponent of a data job is
+
+    g = n + e_t - H_t - H_x - s - HI_n           (AUTO set)
+    g = n - 2 F - CFG_SCALE_XSP - I              (AUTO clear)
+
+where F and I are the numbers of set bits of the forward and inverse masks.
+In PULSE mode g = 0. ``ffw_gain_valid`` pulses once for every data job, in
+job order, with g. A data job with AUTO set gets its gain four cycles after
+its first sample has left ``mdt_ffw``, because T_pk is complete only when
+the last template sample has left (section 5). Every other data job gets
+its gain in the cycle after its first sample has entered.
+
+A flush job and every job in PULSE mode have an all-zero plan and change no
+stored value. With legal bounds (M <= LIM) no H_i or HI_i exceeds its
+predecessor by more than one, so every halving of H_n and HI_n is made by
+exactly one stage.
+
+3.3 Stage sequence
 ------------------
 
 Stage k has the delay D = 2^k and is active when k < L. ``mdt_ffw`` runs the
 stages in the order k = 10 down to 0, ``mdt_fiv`` in the order k = 0 up to
 10. Each active stage is of type I or type II, and type II stages apply the
-rotation of section 3.3. The stage types and the twiddle slot positions are
+rotation of section 3.4. The stage types and the twiddle slot positions are
 given in the following table.
 
 ============ ============================== ==================================
@@ -140,7 +234,7 @@ N      mdt_fiv sequence
 For odd L the final forward stage 0 (first inverse stage 0) is a plain
 radix-2 stage.
 
-3.3 Butterfly stage
+3.4 Butterfly stage
 -------------------
 
 Each stage, and each twiddle slot, keeps a position count p: a valid sample
@@ -154,10 +248,10 @@ select the phase.
 Fill phase (p bit k = 0): the output is m unchanged, and x is kept
 unchanged.
 
-Compute phase (p bit k = 1): the operand b is x, or the rotated r(x) in a
-type II stage when the rotation condition holds. The output is R(m + b) and
-R(m - b) is kept in place of x. The sums are formed exactly. The rotation is
-given in the following table.
+Compute phase (p bit k = 1): m and x belong to the same job. The operand b
+is x, or the rotated r(x) in a type II stage when the rotation condition
+holds. The output is R(m + b) and R(m - b) is kept in place of x. The sums
+are formed exactly. The rotation is given in the following table.
 
 ========== ========================== ===================================
 Unit       Rotation condition         r(x)
@@ -166,22 +260,21 @@ mdt_ffw    p bit (k + 1) = 1          -j x = (x.im, -x.re)
 mdt_fiv    p bit (k - 1) = 1          +j x = (-x.im, x.re)
 ========== ========================== ===================================
 
-R(v) works on each component: if the stage's scale bit is set, v' =
-(v + 1) >> 1, else v' = v. Then v' is saturated to 18 bits. Note that a
-halved value saturates only when the exact sum is 262,143, which halves to
-131,072.
-In the fill phase no rounding or saturation takes place.
+R(v) works on each component: v' = RNE_1(v) if bit k of the job's mask is
+set, else v' = v. Then v' is saturated to the sample width (18 bits in
+``mdt_ffw``, 21 bits in ``mdt_fiv``), and a saturation sets ``asat``. Note
+that a halved value saturates only when the exact sum is 2^w - 1, which
+halves to 2^(w-1). In the fill phase no rounding or saturation takes place.
 
-The side-band of the output is that of m. The value kept carries the
-side-band of x. In the compute phase both the output and the kept value get
-``asat`` = m.asat OR x.asat OR the saturation of their own R.
+The side-band of the output is that of m, and the value kept carries the
+side-band of x, ``asat`` aside (section 3.10).
 
 A stage produces no output for the first D samples it receives after reset,
 or after it becomes active because a frame enlarges N (priming). A stage that
 becomes inactive drops the D samples it holds. The flush job that ends every
 frame makes sure these are flush samples.
 
-3.4 Twiddle slots
+3.5 Twiddle slots
 -----------------
 
 A slot at position s (M = 2^s) in CODED mode multiplies a sample of position
@@ -203,9 +296,9 @@ The product is formed with three real multipliers:
 * P.re = m1 + m3, P.im = m2 + m3.
 
 This is exactly P = x w, P.re = x.re w.re - x.im w.im and P.im = x.re w.im +
-x.im w.re, held in 38 bits. Each component is then rounded and saturated:
-y = (P + 16384) >> 15, saturated to 18 bits. The output ``asat`` is the
-input ``asat`` OR the saturation.
+x.im w.re, held in 38 bits (41 bits in ``mdt_fiv``). Each component is then
+y = RNE_15(P), saturated to the sample width, and a saturation sets
+``asat``.
 
 An inactive slot, or any slot in PULSE mode, passes the sample unchanged
 with the same latency.
@@ -217,21 +310,22 @@ the output. After a change of settings this differs from the rule of section
 That job is always a flush job, so these samples are zero and the result is
 the same.
 
-3.5 Forward transform input
+3.6 Forward transform input
 ---------------------------
 
 ``mdt_ffw`` takes each input sample as x = (d, 0), d being ``fir_data``. In
-CODED mode a sample of a template job enters as x = (4d, 0), saturated to 18
-bits. The factor 4 keeps the template spectrum, whose 256 nonzero samples
-would otherwise use a quarter of the range, above the rounding noise.
-``mdt_xsp`` removes it again with the two extra bits of its shift, so the
-path gain of section 3.8 holds.
+CODED mode a sample of a template job enters as x = (d 2^e, 0), saturated to
+18 bits, where e is the template shift of the job's ``fir_scale`` word with
+AUTO set and 2 with AUTO clear. A saturation sets ``asat``. With AUTO set e
+is chosen upstream so that no sample saturates (TMAX 2^e <= LIM), and an
+all-zero template enters with e = 0 and gives a zero spectrum.
 
-3.6 Spectrum product (mdt_xsp)
+3.7 Spectrum product (mdt_xsp)
 ------------------------------
 
 ``mdt_xsp`` counts the position j of every valid input sample in its job
-(j = 0 for the sample with ``first``, modulo 2,048). In CODED mode:
+(j = 0 for the sample with ``first``, modulo 2,048), and loads the plan word
+with the sample that has ``first`` set. In CODED mode:
 
 * Template job sample: the conjugate C[j] = (X.re, -X.im) is stored, with
   the imaginary part saturated to 18 bits. The sample is not passed on
@@ -240,49 +334,66 @@ path gain of section 3.8 holds.
   saturated negation. It stays until the next template job.
 * Data job sample: P = X C[j] is formed exactly with three real multipliers
   (a1 = X.re - X.im, a2 = X.re + X.im, d = C.re - C.im, m1 = C.re a1, m2 =
-  C.im a2, m3 = X.im d, P.re = m1 + m3, P.im = m2 + m3, 38 bits). With
-  s = CFG_SCALE_XSP + 2 each component becomes (P + 2^(s-1)) >> s,
-  saturated to 18 bits. ``asat`` is X.asat OR the saturation OR the template
-  saturation flag.
+  C.im a2, m3 = X.im d, P.re = m1 + m3, P.im = m2 + m3, 38 bits). Each
+  component becomes Z = RNE_s(8 P), s being the job's product shift, which
+  is P / 2^(s - 3) rounded for s >= 3 and 8 P / 2^s exactly below,
+  saturated to 21 bits. A saturation, and the template saturation flag, set
+  ``asat``.
 * Flush job sample: the output is zero with the side-band unchanged.
 
-In PULSE mode every sample is passed on unchanged.
+In PULSE mode every sample is passed on as (8 X.re, 8 X.im), which is
+exact. ``xsp_plan`` gives the plan word of the job with the job's first
+output sample.
 
-3.7 Output order
+3.8 Output order
 ----------------
 
 ``mdt_ffw`` gives the spectrum in bit-reversed order: output sample k of a
-block is X[rev(k)] x 2^-sf, where rev reverses the L index bits, X is the DFT
-of the block as entered in section 3.5, and sf is the number of set
-CFG_SCALE_FWD bits of the active stages. The template spectrum is stored in
-the same order. ``mdt_fiv`` takes its input sample k of a block as
-Z[rev(k)] and gives in natural order y[n] = 2^-si sum over k of
-Z[k] exp(+j 2 pi n k / N), si being the number of set CFG_SCALE_INV bits of
-the active stages. ``fiv_data`` is Re y[n]. Both are approximations; the
-exact values follow from sections 3.3 to 3.6.
+block is X[rev(k)] x 2^-F, where rev reverses the L index bits, X is the DFT
+of the block as entered in section 3.6, and F is the number of set bits of
+the job's forward mask. The template spectrum is stored in the same order.
+``mdt_fiv`` takes its input sample k of a block as Z[rev(k)] and gives in
+natural order y[n] = 2^-I sum over k of Z[k] exp(+j 2 pi n k / N), I being
+the number of set bits of the job's inverse mask, and Z in 1/8 LSB.
+``fiv_data`` is Re y[n] / 8, formed as RNE_3 of the 21-bit stage output and
+saturated to 18 bits; a saturation sets ``asat``. Both are approximations;
+the exact values follow from sections 3.4 to 3.7.
 
-3.8 Gain
+3.9 Gain
 --------
 
-For a histogram h and a template t, the CODED output approximates
-G c[n] with c[n] = sum over i of t[i] h[(i + n) mod N] and
-G = 2^(L - 2 sf - CFG_SCALE_XSP - si).
+For a histogram h and a template t, the CODED output approximates 2^g c[n]
+with c[n] = sum over i of t[i] h[(i + n) mod N] and the gain exponent g of
+section 3.2.
 
-3.9 Delay mode
---------------
+3.10 Saturation flag
+--------------------
+
+The specified result for ``asat`` is its OR over the output samples of a
+job, at the output of each unit. Every saturation met while a job's samples
+are processed (the template input shift, a stage's R, a slot's rounding, the
+product, the template saturation flag of ``mdt_xsp``, the output rounding
+of ``mdt_fiv``, and a set ``asat`` at the unit's input) is in that OR by the
+job's last output sample. The
+``asat`` bit of a single sample is not specified. All other side-band bits
+of every output sample are exact.
+
+3.11 Delay mode
+---------------
 
 In PULSE mode every stage stays in its fill phase, slots pass, and nothing
 is scaled, rotated or saturated. ``mdt_ffw`` and ``mdt_fiv`` are then exact
-delays of N - 1 samples, ``mdt_xsp`` of zero samples. The cycle latency is
-the same in both modes.
+delays of N - 1 samples, ``mdt_xsp`` of zero samples (the factor 8 of
+``mdt_xsp`` and the output rounding of ``mdt_fiv`` cancel exactly). The
+cycle latency is the same in both modes.
 
 4 Latency
 =========
 
 Every valid input leaves a unit a fixed number of cycles later, carrying the
 sample or result N - 1 samples older (``mdt_ffw``, ``mdt_fiv``) or the
-same sample (``mdt_xsp``). The cycle latency does not depend on N or mode and
-is given in the following table.
+same sample (``mdt_xsp``). The cycle latency does not depend on N, mode or
+plan and is given in the following table.
 
 ============ =========== ====================================================
 Unit         Cycles      Made of
@@ -291,117 +402,254 @@ mdt_ffw      74          input register, 4 RAM stages of 3, 7 flop stages of
                          1, 9 twiddle positions of 6
 mdt_xsp      7           RAM read, word register, two multiplier stages,
                          sum, rounding, shift
-mdt_fiv      74          as mdt_ffw
+mdt_fiv      74          4 RAM stages of 3, 7 flop stages of 1, 9 twiddle
+                         positions of 6, output rounding
 ============ =========== ====================================================
 
-A twiddle slot serves two positions. Each position that a slot can serve
-has a pass path of the same six cycles, so a sample takes the same time
-whether it is multiplied or not. While a frame of the other parity of L
-drains, both positions of a slot can want the multiplier in one cycle. The
-upstream position wins and the downstream sample, which is then always a
-flush sample, passes without its twiddle.
+``mdt_fiv`` takes its input straight from the output registers of
+``mdt_xsp`` and spends the cycle on the output rounding instead.
 
-5 Memories
+A twiddle slot serves two positions, and a sample takes six cycles through
+a slot whether it is multiplied or not. The slot has one multiplier path
+and one pass delay. A sample that needs its twiddle takes the multiplier; a
+sample that needs none takes the multiplier with w = 1 (C = 32,768, S = 0),
+which gives the sample back exactly, or the pass delay when the other
+position holds the multiplier in that cycle. While a frame of the other
+parity of L drains, both positions can want the multiplier in one cycle.
+The upstream position wins and the downstream sample, which is then always
+a flush sample, takes the pass delay without its twiddle.
+
+5 Plan Engine and Tags
+======================
+
+``mdt_sdf_plan`` starts when a sample with ``first`` enters ``mdt_ffw``. A
+flush job, a job in PULSE mode and every job with AUTO clear get their plan
+in the next cycle. With AUTO set the engine works one step a cycle, each
+step a shift of a limit LIM 2^H and one or two comparisons of at most 76
+bits, so no step needs a multiplier or a wide shifter. The engine states
+are listed in the following table.
+
+========== ==================================================================
+State      Work
+========== ==================================================================
+IDLE       waits for a job, latches S, M, e, N and the settings
+FWD        H_i for i = 1 to n and the forward mask, written at the end
+TPL        template jobs: stores S_t, M_t, e_t and H_t
+WAIT       data jobs: waits for S S_t, S M_t and M S_t (shift and add, one
+           bit of S_t and M_t a cycle, from the start)
+SEARCH     T'(x), the least T with x <= LIM 2^T, for x = S S_t, C and S
+RATIO      R = floor(LIM 2^(T'(S) + 19) / S) by restoring division, one
+           quotient bit a cycle
+PUSH       keeps H_x, H_t, e_t, n, the three exponents, R and the zero
+           flags in a two-entry queue
+========== ==================================================================
+
+A bound checker asserts that the engine is idle again within 240 cycles of
+a start, which is before the next job can start.
+
+The rest of the plan of a data job with AUTO set depends on T_pk, which is
+complete only when the template spectrum has left ``mdt_ffw``. It is
+finished when the job's first sample leaves ``mdt_ffw``, in three pipeline
+steps:
+
+* c1: the queue head, T_pk and its bit length l. Because T'(S) is the
+  least exponent for S, T'(S T_pk) is T'(S) + l - 1 when T_pk <= R >> (20 -
+  l) and T'(S) + l otherwise.
+* c2: T'(P) = min(T'(S S_t), T'(S T_pk) + H_t), s = max(0, T'(P) - H_x -
+  H_t). The shift is written to the plan table.
+* c3: HI_i = max(0, min(T'(C) + n, T'(P) + i) - T) for every i, the
+  inverse mask and the gain. The mask is written to the plan table.
+
+A zero P or C gives s = 0 and no inverse halving. ``mdt_xsp`` reads the
+shift when the job's first sample reaches its fourth pipeline stage and the
+inverse mask at the sixth, when both are in the table.
+
+Each job gets a 3-bit tag at the input of ``mdt_ffw``. The tag travels
+with the job's side-band (section 6), and every stage reads its scale bit
+from the plan table entry of the tag of the sample in hand. The table has
+eight entries, which is more than the number of jobs that can have samples
+inside a transform at once (three at the smallest N). ``ffw_plan`` is read
+from the table with the output sample's tag. ``mdt_fiv`` gives its own tags
+to the jobs it receives and keeps the inverse masks of ``xsp_plan`` in a
+table of the same form.
+
+6 Memories
 ==========
 
 A stage with D >= 128 keeps its samples in ``mdt_ram_sp`` of D/2 words
 holding two samples each. A sample at an even position reads the word, the
 following odd one writes it back, so a read and a write never share a cycle.
 A write that meets a read is held one cycle. Stages with D <= 64 use a
-shift register of flops. A kept sample is 46 bits: 18 bits real, 18 bits
-imaginary and the 10-bit side-band.
+shift register of flops. A kept sample holds the real and imaginary parts
+only, 36 bits in ``mdt_ffw`` and 42 bits in ``mdt_fiv``.
+
+The side-band is not kept in the memories. Every field but ``first``,
+``last`` and ``asat`` is a fact of the job, and a job is at least 2D samples
+long, so a stage holds samples of at most two jobs. Each stage keeps the
+side-band word and the ``asat`` OR of its current and previous input job,
+and counts the samples since the current job's first (held at D + 1). An
+output at count D or above belongs to the current job and one below D to
+the previous job, ``first`` is set at count D and ``last`` at count D - 1.
+The ``asat`` of an output is the OR of its job so far, which meets section
+3.10 because a job's last output leaves after its last butterfly. The
+twiddle slots are pipelines without memory and carry the side-band with the
+sample.
+
+The delays of 32 and 64 samples stay in flops. As ``mdt_ram_sp`` of 16 and
+32 words of 72 bits (1,152 and 2,304 bits) they fall below the wrapper's
+4,096-bit limit for a macro, and each RAM stage would add two cycles.
 
 The template spectrum is an ``mdt_ram_sp`` of 1,024 words of 72 bits, two
 bins per word, read and written in the same alternating way. A bound
 checker asserts that no cycle requests both a read and a write.
 
-6 Scaling Defaults and Accuracy
+A twiddle slot whose finer position is s reads only the angles that are
+multiples of 2^(9 - s), so its table holds the first octant at that step,
+2^(s - 1) + 1 entries of C and S. The slots of a transform hold 3, 9, 33,
+129 and 257 entries. The value w.re - w.im of the common multiplier is
+formed from the table outputs as C + S or C - S by one adder each, in the
+table stage.
+
+7 Scaling Defaults and Accuracy
 ===============================
 
-The defaults are chosen on full-scale random histograms (counts uniform in 0
-to 4,095, U12.4 input) correlated with a 256-chip random binary template of
-full scale. The reset values and the figures measured by ``make sdf-sqnr``
-are kept in section 8.
+CFG_SCALE_FWD.AUTO is set at reset, so every job is scaled by its own plan.
+The register masks apply with AUTO clear. Their reset values are
+CFG_SCALE_FWD mask 0x5FF, CFG_SCALE_INV = 0x180 and CFG_SCALE_XSP = 11.
+Stage 9 is left unscaled because the histogram mean makes the DC bin the
+largest value; a constant histogram of 4,095 counts then reaches 131,040 at
+every size. Twiddles use 15 fraction bits in 17-bit words.
 
-The proposed reset values are CFG_SCALE_FWD = 0x5FF, CFG_SCALE_INV = 0x180
-and CFG_SCALE_XSP = 11. Stage 9 is left unscaled because the histogram mean
-makes the DC bin the largest value; a constant histogram of 4,095 counts
-then reaches 131,040 at every size. Twiddles use 15 fraction bits in 17-bit
-words; 16 fraction bits measured no better in the fixed-point exploration.
+With AUTO set a job never saturates while its bounds hold, because every
+stage, the product and every inverse stage stay below LIM, and the margin
+of 255 takes the rounding. The plan is a worst-case plan. For a template of
+both signs the product and the correlation lie far below their bounds, so
+the product uses the spectrum peak T_pk instead of S_t where it is smaller,
+and the inverse transform keeps three fraction bits. Without them a random
+binary template left the typical spectrum product a few hundred LSB above
+the rounding step, and the correlation SQNR fell to 36.5 dB at 2,048
+points (``make sdf-sqnr`` with the 18-bit inverse and P = S S_t).
 
-7 Verification
+8 Verification
 ==============
 
 The unit bench ``dv/unit/sdf`` drives the three units on one stream and a
-second ``mdt_fiv`` on its own stream. It checks the outputs in two ways: a
-float64 reference computed in the bench (a direct DFT or a circular
-correlation in real arithmetic), and the fixed-point model
-``dv/model/sdf_fixed.py``, which implements section 3 sample by sample and
-compares the dumped unit outputs bit for bit. The cases are listed in the
-following table.
+second ``mdt_fiv`` on its own stream. It gives every job the bounds of the
+Interface Specification, section 9.1 (S the sum of the absolute input
+values, M = 65,535 for data, S = TSUM 2^e and M = TMAX 2^e for a template).
+It checks the outputs in two ways: a float64 reference computed in the
+bench (a direct DFT or a circular correlation in real arithmetic, scaled by
+2^g), and the fixed-point model ``dv/model/sdf_fixed.py``, which implements
+section 3 sample by sample and compares the dumped unit outputs and gains.
+The cases are listed in the following table.
 
 ============ ==================================================================
 Case         Check
 ============ ==================================================================
-ffw          every size, random, signed full-scale and constant full-scale
-             blocks back to back, spectrum within 8 LSB (rms 2 LSB) of the DFT
+ffw          every size with the register schedule and with AUTO, random,
+             signed full-scale and constant full-scale blocks back to back,
+             spectrum within 8 LSB (rms 2 LSB) of the DFT with the register
+             schedule; with AUTO the bound grows by sqrt(2) per unhalved
+             stage; one gain pulse per data job
 gaps         as ffw with 30 % random input gaps
-size_change  seven frames of mixed sizes with flushes and no reset
+size_change  seven frames of mixed sizes with flushes and no reset, AUTO
 delay        PULSE mode at every size with gaps: ffw and the whole chain are
-             exact delays, side-band included
+             exact delays, side-band included, and every gain is 0
 sqnr         template job then a full-scale random histogram at every size,
-             correlation SQNR at least 55 dB (worst of three), no asat
-lowcount     400-shot FIRST_PHOTON-like histogram, SQNR printed for the
-             default and a reduced schedule, no asat
-saturate     constant full-scale histogram with all scale bits clear sets
+             AUTO, correlation SQNR against 2^g c at least 55 dB (worst of
+             five), no asat
+lowcount     2,048 bins, 400 shots, ambient 0.01 photons a bin and shot, a
+             50-photon echo, MULTI_EVENT counts and FIRST_PHOTON corrected
+             values with their S bounds; SQNR printed, no asat
+saturate     constant full-scale histogram, AUTO clear, all mask bits clear:
              asat at mdt_ffw and mdt_fiv
-bitexact     every size with 20 % gaps, three settings each (reset schedule
-             on histograms, a random schedule on signed full-scale data that
-             saturates, PULSE mode): template job, two data jobs and a flush
-             through the chain, and two complex blocks and a flush through the
-             stand-alone ``mdt_fiv``; every output sample of ``mdt_ffw``,
-             ``mdt_xsp`` and both ``mdt_fiv`` equals the model, side-band
-             included
+bitexact     every size with 20 % gaps, three settings each (AUTO on
+             histograms, AUTO clear with a random schedule on signed
+             full-scale data that saturates, PULSE mode): template job, two
+             data jobs and a flush through the chain, and two complex blocks
+             and a flush through the stand-alone ``mdt_fiv``; bit-exact
 reset_mid    reset in the middle of a data job with samples in every unit,
              no output valid in reset, then a clean frame from the first
-             cycle after reset, bit-exact against the model
-tpl_asat     a template job whose spectrum saturates marks every product of
-             the next data job with asat, and a clean template job of the
-             next frame clears it; bit-exact against the model
+             cycle after reset; bit-exact
+tpl_asat     a template job whose spectrum saturates (AUTO clear, no
+             halving) marks the next data job with asat, and a clean template
+             job of the next frame clears it; bit-exact
+edge         every size, a 4-sample and a 256-sample template, a channel with
+             full scale on bin 0 only and a full-scale random channel; no
+             asat; bit-exact
+tpl_range    0/1 template and full-range random template at every size on
+             full-scale random histograms; SQNR printed, no asat
+auto_toggle  N = 512, AUTO toggled between frames, then the masks changed
+             between frames with AUTO clear, the template job issued when
+             AUTO or the mask of the stored spectrum differ; bit-exact
+bound_edge   every size, a channel whose S is LIM 2^k - 1 with the largest k
+             the size allows; no asat; bit-exact
+product_sat  N = 256, AUTO clear, every stage halving, product shift 2: asat
+             from the product alone reaches the job's OR; bit-exact
 ============ ==================================================================
+
+"Bit-exact" means that every output sample of ``mdt_ffw``, ``mdt_xsp`` and
+both ``mdt_fiv``, side-band included, and every gain equal the model, with
+``asat`` compared as the OR over each job (section 3.10).
+
+The bench writes one set of files per run for the model, one sample a line
+in decimal. The following table gives them.
+
+=============== ================================================================
+File            Line
+=============== ================================================================
+R.snap          two lines "size coded sfwd sinv xshift auto", slots 0 and 1
+R.ffw_in        "data sb scale", ``mdt_ffw`` input, scale being the
+                ``fir_scale`` word on a job's first sample and 0 elsewhere
+R.ffw_out       "re im sb", ``mdt_ffw`` output
+R.xsp_out       "re im sb", ``mdt_xsp`` output, 21-bit values in 1/8 LSB
+R.fiv_out       "re sb", ``mdt_fiv`` output of the chain
+R.gain          "g", one line per ``ffw_gain_valid`` pulse
+R.solo_in       "re im sb mask", input of the stand-alone ``mdt_fiv`` (21-bit
+                values in 1/8 LSB), mask being the inverse mask of its plan
+                word on a job's first sample and 0 elsewhere
+R.solo_out      "re sb", its output
+=============== ================================================================
+
+The bench gives the stand-alone ``mdt_fiv`` the snapshot's CFG_SCALE_INV as
+the inverse mask of every data job and zero for flush jobs.
 
 The model does not cover two cases that depend on cycle timing rather than
 on the sample stream: the slot conflict of section 4 and a change of L
 between frames without a reset. Both affect flush samples only. The
 size_change case covers the second against the float64 reference.
 
-8 Results
+9 Results
 =========
 
 The following table gives the correlation SQNR measured by ``make sdf-sqnr``
-(worst of three histograms per size, 256-chip random binary template, bench
-seed 1).
+(AUTO set, five full-scale random histograms per size, 256-chip random
+binary template, bench seed 1).
 
-========== =================================== =================================
-N          SQNR, fwd 0x5FF, inv 0x180, xsp 11  target
-========== =================================== =================================
-256        67.2 dB                             55 dB
-512        58.7 dB                             55 dB
-1,024      68.0 dB                             55 dB
-2,048      54.8 dB (target missed)             55 dB
-========== =================================== =================================
+========== ============ ====================== ============
+N          worst        five histograms        target
+========== ============ ====================== ============
+256        68.4 dB      68.4 to 77.8 dB        55 dB
+512        64.9 dB      64.9 to 73.0 dB        55 dB
+1,024      60.8 dB      60.8 to 70.2 dB        55 dB
+2,048      59.0 dB      59.0 to 72.1 dB        55 dB
+========== ============ ====================== ============
 
-The target is missed at 2,048 points on this draw, and ``sdf.sqnr`` fails
-for that reason. Other draws of the same schedule gave 53.5 to 67.9 dB at
-2,048 points, so the reset schedule meets the target at that size only on
-some histograms.
+The target is met at every size on this seed. No other seed was measured.
 
-On the low-count histogram (2,048 bins, 0.003 photons a bin, a 50-photon
-echo, U12.4) ``make sdf-sqnr`` measured -13.9 dB with the default schedule
-and -3.0 dB with fwd 0x0FF, inv 0x180, xsp 5. The template job shares
-CFG_SCALE_FWD with the data, and the template needs about eight halvings
-at 2,048 points, which leaves a histogram of a few counts below one LSB.
-No single forward schedule serves both.
+``make sdf-sqnr`` also printed the following figures, which have no target.
 
-``sdf.bitexact`` compared 12 runs (135,315 output samples) with the model
-without a mismatch.
+=================================================== ========================
+Run                                                 SQNR
+=================================================== ========================
+low-count, MULTI_EVENT counts (S = 131,232)         45.0 dB
+low-count, FIRST_PHOTON corrected (S = 107,998)     68.7 dB
+0/1 template, N = 256, 512, 1,024, 2,048            96.0, 89.4, 89.8, 86.7 dB
+full-range template, N = 256, 512, 1,024, 2,048     76.2, 64.5, 68.3, 69.0 dB
+=================================================== ========================
+
+No run of ``make sdf-sqnr``, ``sdf.edge`` or ``sdf.bound_edge`` set
+``asat``. ``make test-sdf`` compared every output sample and gain of
+``sdf.bitexact``, ``sdf.reset_mid``, ``sdf.tpl_asat``, ``sdf.edge``,
+``sdf.auto_toggle``, ``sdf.bound_edge`` and ``sdf.product_sat`` with the
+model without a mismatch.

@@ -1,7 +1,10 @@
 // ============================================================================
-// mdt_pk_chk.sv : peak detection record order and hand-over checks
+// mdt_pk_chk.sv : peak detection record order, hand-over and queue checks
 // ============================================================================
 
+// ============================================================================
+// Records, thresholds and the shared divider
+// ============================================================================
 module mdt_pk_chk (
     input logic         clk,
     input logic         rst_n,
@@ -18,18 +21,18 @@ module mdt_pk_chk (
     input logic [  7:0] thr_chan,
     input logic         thr_pil_overflow,
     input logic         thr_fir_overflow,
-    input logic         pk_final_q,
-    input logic         pk_commit_3,
-    input logic         pk_tail_q,
-    input logic         pk_eval_sample,
-    input logic         pk_valid_r4,
-    input logic [ 26:0] pk_idividend_r4,
-    input logic [ 20:0] pk_idivisor_r4,
-    input logic [ 45:0] pk_sdividend_r4,
-    input logic [ 31:0] pk_sdivisor_r4
+    input logic         thr_gain_overflow,
+    input logic         pk_div_in_valid,
+    input logic [  1:0] pk_div_in_tag,
+    input logic [ 35:0] pk_div_dividend,
+    input logic [ 27:0] pk_div_divisor,
+    input logic         rec_div_req,
+    input logic         thr_div_req,
+    input logic         pk_thr_grant
 );
 
   localparam logic [1:0] JOB_DATA = 2'd0;
+  localparam logic [1:0] TAG_RATIO = 2'b01;
 
   // ==========================================================================
   // Record order within a channel
@@ -74,6 +77,11 @@ module mdt_pk_chk (
       (pk_rec_valid && rec_none) |-> (!run_open && pk_rec_last))
   else $error("TEST FAILED: no-echo record shares its channel with other records");
 
+  a_rec_none_gain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pk_rec_valid && rec_none) |-> (pk_rec_data[27:20] == 8'd0))
+  else $error("TEST FAILED: no-echo record with a gain");
+
   a_rec_index :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pk_rec_valid && rec_echo) |-> ({1'b0, rec_index} == run_count))
@@ -98,7 +106,7 @@ module mdt_pk_chk (
   else $error("TEST FAILED: last record without a finished data job");
 
   // ==========================================================================
-  // Threshold hand-over
+  // Threshold hand-over and waiting channel words
   // ==========================================================================
   a_thr_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,55 +122,195 @@ module mdt_pk_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !thr_pil_overflow && !thr_fir_overflow)
   else $error("TEST FAILED: more than two channel summaries or weight sets waiting");
 
+  a_gain_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !thr_gain_overflow)
+  else $error("TEST FAILED: more than three gains waiting");
+
   // ==========================================================================
-  // Issue slot and evaluation slot
+  // Shared divider
   // ==========================================================================
-  a_issue_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pk_final_q && pk_commit_3))
-  else $error("TEST FAILED: channel-end record and commit in one cycle");
+  // Every quotient must fit the 28 stages. A ratio with a zero D_s is the
+  // exception: its dividend is below 2^28, so the quotient comes out all ones.
+  a_div_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_div_in_valid |-> ((pk_div_dividend >> 28) < {8'd0, pk_div_divisor} ||
+                           (pk_div_in_tag == TAG_RATIO && pk_div_dividend[35:28] == 8'd0)))
+  else $error("TEST FAILED: divider quotient exceeds 28 bits");
+
+  a_div_record_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_div_in_valid |-> (rec_div_req ? pk_div_in_tag[1] : (pk_thr_grant && thr_div_req)))
+  else $error("TEST FAILED: divider slot not given to the record request");
+
+endmodule
+
+bind mdt_pk mdt_pk_chk u_mdt_pk_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fiv_valid        (fiv_valid),
+    .fiv_sb           (fiv_sb),
+    .pk_rec_valid     (pk_rec_valid),
+    .pk_rec_data      (pk_rec_data),
+    .pk_rec_last      (pk_rec_last),
+    .pk_valid_s1      (u_cand.pk_valid_s1),
+    .pk_first_s1      (u_cand.pk_first_s1),
+    .pk_chan_s1       (u_cand.pk_chan_s1),
+    .pk_bank_next_q   (u_cand.pk_bank_next_q),
+    .thr_ready        (thr_ready),
+    .thr_chan         (thr_chan),
+    .thr_pil_overflow (thr_pil_overflow),
+    .thr_fir_overflow (thr_fir_overflow),
+    .thr_gain_overflow(thr_gain_overflow),
+    .pk_div_in_valid  (pk_div_in_valid),
+    .pk_div_in_tag    (pk_div_in_tag),
+    .pk_div_dividend  (pk_div_dividend),
+    .pk_div_divisor   (pk_div_divisor),
+    .rec_div_req      (rec_div_req),
+    .thr_div_req      (thr_div_req),
+    .pk_thr_grant     (pk_thr_grant)
+);
+
+// ============================================================================
+// Lag tests and separation
+// ============================================================================
+module mdt_pk_cand_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               pk_tail_q,
+    input logic               pk_eval_sample,
+    input logic               pk_eval_s3,
+    input logic               pk_final_q,
+    input logic               pk_issue_3,
+    input logic               pk_insert_3,
+    input logic               pk_head_expire_3,
+    input logic        [ 4:0] pk_ring_head_q,
+    input logic        [ 4:0] pk_ring_tail_q,
+    input logic        [31:0] pk_ring_valid_q,
+    input logic        [ 7:0] pk_sep_field_3,
+    input logic               pk_pend_valid_q,
+    input logic               pk_survive_3,
+    input logic               pk_pend_expire_3,
+    input logic signed [17:0] pk_c_s3,
+    input logic signed [17:0] pk_pend_c_q
+);
 
   a_tail_slot :
   assert property (@(posedge clk) disable iff (!rst_n) !(pk_tail_q && pk_eval_sample))
   else $error("TEST FAILED: data sample after a last sample without a first");
 
-  // ==========================================================================
-  // Divider operands: the quotient must fit its stages
-  // ==========================================================================
-  a_interp_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pk_valid_r4 |-> ((pk_idividend_r4 >> 8) < {6'd0, pk_idivisor_r4}))
-  else $error("TEST FAILED: interpolation quotient exceeds 8 bits");
+  a_issue_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pk_final_q && pk_issue_3))
+  else $error("TEST FAILED: channel-end record and an echo issue in one cycle");
 
-  a_snr_fits :
+  a_sep_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pk_valid_r4 |-> ((pk_sdividend_r4 >> 16) < {14'd0, pk_sdivisor_r4}))
-  else $error("TEST FAILED: SNR quotient exceeds 16 bits");
+      pk_eval_s3 |-> (pk_sep_field_3 >= 8'd1 && pk_sep_field_3 <= 8'd63))
+  else $error("TEST FAILED: CFG_PK_SEP %0d outside 1 to 63", pk_sep_field_3);
+
+  // 32 entries hold every candidate of 63 lags
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_insert_3 |-> (!pk_ring_valid_q[pk_ring_tail_q] ||
+                       (pk_head_expire_3 && pk_ring_head_q == pk_ring_tail_q)))
+  else $error("TEST FAILED: separation ring overrun");
+
+  a_ring_empty_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pk_ring_valid_q == 32'd0) |-> (pk_ring_head_q == pk_ring_tail_q))
+  else $error("TEST FAILED: empty separation ring with split pointers");
+
+  // One pending survivor is enough: a survivor is larger than every earlier
+  // candidate inside SEP, so it always outranks a pending one that has not
+  // expired.
+  a_survivor_outranks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pk_survive_3 && pk_pend_valid_q && !pk_pend_expire_3) |-> (pk_c_s3 > pk_pend_c_q))
+  else $error("TEST FAILED: survivor not above the pending maximum");
 
 endmodule
 
-bind mdt_pk mdt_pk_chk u_mdt_pk_chk (
+bind mdt_pk_cand mdt_pk_cand_chk u_mdt_pk_cand_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .fiv_valid       (fiv_valid),
-    .fiv_sb          (fiv_sb),
-    .pk_rec_valid    (pk_rec_valid),
-    .pk_rec_data     (pk_rec_data),
-    .pk_rec_last     (pk_rec_last),
-    .pk_valid_s1     (pk_valid_s1),
-    .pk_first_s1     (pk_first_s1),
-    .pk_chan_s1      (pk_chan_s1),
-    .pk_bank_next_q  (pk_bank_next_q),
-    .thr_ready       (thr_ready),
-    .thr_chan        (thr_chan),
-    .thr_pil_overflow(thr_pil_overflow),
-    .thr_fir_overflow(thr_fir_overflow),
-    .pk_final_q      (pk_final_q),
-    .pk_commit_3     (pk_commit_3),
     .pk_tail_q       (pk_tail_q),
     .pk_eval_sample  (pk_eval_sample),
-    .pk_valid_r4     (pk_valid_r4),
-    .pk_idividend_r4 (pk_idividend_r4),
-    .pk_idivisor_r4  (pk_idivisor_r4),
-    .pk_sdividend_r4 (pk_sdividend_r4),
-    .pk_sdivisor_r4  (pk_sdivisor_r4)
+    .pk_eval_s3      (pk_eval_s3),
+    .pk_final_q      (pk_final_q),
+    .pk_issue_3      (pk_issue_3),
+    .pk_insert_3     (pk_insert_3),
+    .pk_head_expire_3(pk_head_expire_3),
+    .pk_ring_head_q  (pk_ring_head_q),
+    .pk_ring_tail_q  (pk_ring_tail_q),
+    .pk_ring_valid_q (pk_ring_valid_q),
+    .pk_sep_field_3  (pk_snap_3[115+:8]),
+    .pk_pend_valid_q (pk_pend_valid_q),
+    .pk_survive_3    (pk_survive_3),
+    .pk_pend_expire_3(pk_pend_expire_3),
+    .pk_c_s3         (pk_c_s3),
+    .pk_pend_c_q     (pk_pend_c_q)
+);
+
+// ============================================================================
+// Record queue
+// ============================================================================
+module mdt_pk_rec_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rec_valid_r1,
+    input logic       rec_valid_r3,
+    input logic       rec_mark_r3,
+    input logic       rec_pop,
+    input logic [3:0] rec_used,
+    input logic       rec_result_interp,
+    input logic       rec_result_snr,
+    input logic       rec_div_req,
+    input logic       rec_div_snr
+);
+
+  int offsets_ahead;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offsets_ahead <= 0;
+    end else begin
+      offsets_ahead <= offsets_ahead + int'(rec_result_interp) - int'(rec_result_snr);
+    end
+  end
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid_r3 |-> (rec_used < 4'd8 || rec_pop))
+  else $error("TEST FAILED: record queue overrun");
+
+  a_mark_has_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_mark_r3 |-> (!rec_valid_r3 && rec_used != 4'd0))
+  else $error("TEST FAILED: last mark without a queued record");
+
+  // A record's offset returns before its SNR, and never more offsets than
+  // records in the queue
+  a_result_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rec_result_snr |-> offsets_ahead > 0) and (offsets_ahead >= 0 && offsets_ahead <= 8))
+  else $error("TEST FAILED: SNR quotient ahead of its offset");
+
+  a_interp_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid_r1 |-> (rec_div_req && !rec_div_snr))
+  else $error("TEST FAILED: interpolation not issued from r1");
+
+endmodule
+
+bind mdt_pk_rec mdt_pk_rec_chk u_mdt_pk_rec_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rec_valid_r1     (rec_valid_r1),
+    .rec_valid_r3     (rec_valid_r3),
+    .rec_mark_r3      (rec_mark_r3),
+    .rec_pop          (rec_pop),
+    .rec_used         (rec_used),
+    .rec_result_interp(rec_result_interp),
+    .rec_result_snr   (rec_result_snr),
+    .rec_div_req      (rec_div_req),
+    .rec_div_snr      (rec_div_snr)
 );

@@ -53,6 +53,43 @@ module mdt_xsp_chk (
 
 endmodule
 
+module mdt_sdf_plan_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       plan_start,
+    input logic [2:0] state_q,
+    input logic       plan_fin_start,
+    input logic [1:0] rec_count_q,
+    input logic       plan_gain_valid
+);
+
+  // a job lasts at least 256 samples, the engine far less
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_start |-> state_q == 3'd0);
+
+  // the engine is idle again before a 256-point job can end
+  a_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_start |-> ##[1:240] state_q == 3'd0);
+
+  // at most two data jobs wait for their completion, and every completion
+  // finds its early record
+  a_records_room :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == 3'd6 |-> rec_count_q < 2'd2 || plan_fin_start);
+
+  a_records_there :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_fin_start |-> rec_count_q != 2'd0);
+
+  c_completion :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_fin_start);
+
+  c_two_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_count_q == 2'd2);
+
+  c_gain :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_gain_valid);
+
+endmodule
+
 bind mdt_sdf_bf mdt_sdf_bf_chk u_chk (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -75,4 +112,14 @@ bind mdt_xsp mdt_xsp_chk u_chk (
     .rst_n (rst_n),
     .tpl_wr(tpl_wr),
     .tpl_rd(tpl_rd)
+);
+
+bind mdt_sdf_plan mdt_sdf_plan_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .plan_start     (plan_start),
+    .state_q        (state_q),
+    .plan_fin_start (plan_fin_start),
+    .rec_count_q    (rec_count_q),
+    .plan_gain_valid(plan_gain_valid)
 );

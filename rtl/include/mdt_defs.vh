@@ -35,6 +35,7 @@ localparam MDT_PIL_W         = 16;
 localparam MDT_DATA_W        = 18;
 localparam MDT_IDATA_W       = 21;
 localparam MDT_IFRAC_W       = 3;
+localparam MDT_PLAN_W        = 17;
 localparam MDT_TPL_W         = 16;
 localparam MDT_TPL_LEN       = 256;
 localparam MDT_TPL_AW        = 8;

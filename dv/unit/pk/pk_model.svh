@@ -11,6 +11,7 @@ typedef struct {
   int shots;
   int pkk;
   int pksep;
+  int pkmin;
   int sfwd;
   int sinv;
   int xshift;
@@ -34,16 +35,21 @@ class pk_job;
   longint w1;
   longint w2;
   int     len;
+  int     cmax;
+  int     gain;
   int     data        [];
   bit     asat        [];
 endclass
 
 typedef struct {
+  int     e;
   longint mean;
   longint root;
   int     shift;
+  longint floor;
   int     factor[16];
   longint sigma[16];
+  longint den[16];
   int     thr[16];
 } pk_thr_t;
 
@@ -87,46 +93,64 @@ function automatic longint m_sat_signed(longint value, int width);
   return value;
 endfunction
 
-function automatic int m_popcount(int value, int bits);
-  int count = 0;
-  for (int i = 0; i < bits; i++) count += (value >> i) & 1;
-  return count;
-endfunction
-
 // ----------------------------------------------------------------------------
 // Gain exponent and thresholds
 // ----------------------------------------------------------------------------
-function automatic int m_gain_exp(pk_snap_t snap);
-  int n = 8 + snap.size;
-  int mask = (1 << n) - 1;
+function automatic longint m_sat_unsigned(longint value, int width);
+  longint hi = (64'sd1 <<< width) - 1;
+  if (value > hi) return hi;
+  if (value < 0) return 0;
+  return value;
+endfunction
+
+// floor(value * 2^shift) saturated to a signed width, for any shift
+function automatic longint m_scale_sat(longint value, int shift, int width);
+  longint big = (value < 0) ? -(64'sd1 <<< 62) : (64'sd1 <<< 62);
+  longint magnitude = (value < 0) ? -value : value;
+  if (value == 0) return 0;
+  if (shift >= width) return m_sat_signed(big, width);
+  if (shift > 0 && magnitude >= (64'sd1 <<< (62 - shift))) return m_sat_signed(big, width);
+  return m_sat_signed(m_scale(value, shift), width);
+endfunction
+
+function automatic int m_gain_exp(pk_snap_t snap, pk_job job);
   if (!snap.coded) return -snap.fshift;
-  return n - 2 * m_popcount(snap.sfwd & mask, 11) - snap.xshift - m_popcount(snap.sinv & mask, 11);
+  return job.gain;
 endfunction
 
 function automatic pk_thr_t m_thresholds(pk_snap_t snap, pk_job job);
   pk_thr_t result;
-  int e = m_gain_exp(snap);
+  int e = m_gain_exp(snap, job);
   longint m = job.bg * job.w1;
   longint unsigned p = longint'(job.bg) * longint'(job.w2);
+  longint fprod = longint'(snap.pkmin) * longint'(job.cmax);
+  longint fint;
   int x = 0;
-  result.mean = m_sat_signed(m_scale(m, e + 4), 36);
+  result.e = e;
+  result.mean = m_scale_sat(m, e + 4, 28);
   while (p >= (64'd1 << (28 + 2 * x))) x++;
-  result.root  = m_isqrt(p >> (2 * x));
+  result.root = m_isqrt(p >> (2 * x));
   result.shift = x + e;
+  result.floor = m_sat_unsigned(m_scale_sat(fprod, e + 12, 40), 28);
+  fint = result.floor >>> 8;
+  if (fint > 131071) fint = 131071;
   for (int s = 0; s < 16; s++) begin
     longint ratio;
     longint product;
     longint sigma;
     longint total;
+    int t;
     if (job.dseg[s] == 0) ratio = (64'd1 << 28) - 1;
     else ratio = (longint'(snap.shots) << 16) / job.dseg[s];
     result.factor[s] = int'(m_isqrt(ratio));
     product = result.root * result.factor[s];
-    sigma = m_scale(product, result.shift);
-    if (sigma > 64'hFFFF_FFFF) sigma = 64'hFFFF_FFFF;
+    sigma = m_sat_unsigned(m_scale_sat(product, result.shift, 40), 28);
     result.sigma[s] = sigma;
+    result.den[s] = (result.floor > sigma) ? result.floor : sigma;
     total = result.mean + ((longint'(snap.pkk) * sigma) >>> 4);
-    result.thr[s] = int'(m_sat_signed(total >>> 8, 18));
+    t = int'(m_sat_signed(total >>> 8, 18));
+    if (snap.pkmin > 0 && fint > t) t = int'(fint);
+    result.thr[s] = t;
   end
   return result;
 endfunction
@@ -134,13 +158,14 @@ endfunction
 // ----------------------------------------------------------------------------
 // Records of one channel
 // ----------------------------------------------------------------------------
-function automatic bit [127:0] m_pack(bit echo, int chan, int index, bit [7:0] flags, int frame,
-                                      int snr, int range_value, int amp);
+function automatic bit [127:0] m_pack(bit echo, int chan, int index, bit [7:0] flags, int gain,
+                                      int frame, int snr, int range_value, int amp);
   bit [127:0] rec = '0;
   rec[3:0]    = echo ? 4'h1 : 4'h2;
   rec[7:4]    = chan[3:0];
   rec[9:8]    = index[1:0];
   rec[19:12]  = flags;
+  rec[27:20]  = echo ? gain[7:0] : 8'd0;
   rec[47:32]  = frame[15:0];
   rec[63:48]  = snr[15:0];
   rec[82:64]  = range_value[18:0];
@@ -158,8 +183,6 @@ function automatic void m_channel(pk_snap_t snap, pk_job job, ref pk_rec_t out[$
   bit [7:0] flags = '0;
   int cand[$];
   int echoes[$];
-  int pend = -1;
-  int count = 0;
 
   foreach (job.asat[i]) asat |= job.asat[i];
   flags[1] = job.hsat;
@@ -185,24 +208,24 @@ function automatic void m_channel(pk_snap_t snap, pk_job job, ref pk_rec_t out[$
     end
   end
 
-  // separation, stream order
+  // separation: every pair of candidates closer than SEP removes the smaller,
+  // or the later of two equal ones
   foreach (cand[i]) begin
-    int k = cand[i];
-    if (count == 4) continue;
-    if (pend < 0) pend = k;
-    else if (k - pend < snap.pksep) begin
-      if (job.data[k] > job.data[pend]) pend = k;
-    end else begin
-      echoes.push_back(pend);
-      count++;
-      pend = (count < 4) ? k : -1;
+    bit removed = 0;
+    foreach (cand[j]) begin
+      int distance = cand[i] - cand[j];
+      if (i == j) continue;
+      if (distance < 0) distance = -distance;
+      if (distance >= snap.pksep) continue;
+      if (job.data[cand[j]] > job.data[cand[i]]) removed = 1;
+      if (job.data[cand[j]] == job.data[cand[i]] && cand[j] < cand[i]) removed = 1;
     end
+    if (!removed && echoes.size() < 4) echoes.push_back(cand[i]);
   end
-  if (pend >= 0 && count < 4) echoes.push_back(pend);
 
   if (echoes.size() == 0) begin
     pk_rec_t rec;
-    rec.data = m_pack(0, job.chan, 0, flags, snap.frame, 0, 0, 0);
+    rec.data = m_pack(0, job.chan, 0, flags, 0, snap.frame, 0, 0, 0);
     rec.last = 1;
     out.push_back(rec);
     return;
@@ -230,14 +253,15 @@ function automatic void m_channel(pk_snap_t snap, pk_job job, ref pk_rec_t out[$
       longint q = (256 * u + v) / (2 * v);
       offset = (b >= a) ? int'(q) : -int'(q);
     end
-    sigma = thr.sigma[seg];
+    sigma = thr.den[seg];
     num   = 256 * longint'(job.data[k]) - thr.mean;
     if (num <= 0) snr = 0;
     else if (num >= 256 * sigma) snr = 65535;
     else snr = int'((256 * num) / sigma);
     rflags[0] = at_edge;
-    rec.data  = m_pack(1, job.chan, i, rflags, snap.frame, snr, 256 * k + offset, job.data[k]);
-    rec.last  = (i == echoes.size() - 1);
+    rec.data =
+        m_pack(1, job.chan, i, rflags, thr.e, snap.frame, snr, 256 * k + offset, job.data[k]);
+    rec.last = (i == echoes.size() - 1);
     out.push_back(rec);
   end
 endfunction

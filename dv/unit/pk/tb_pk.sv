@@ -43,6 +43,8 @@ module tb_pk;
   logic [MDT_PINFO_W-1:0] pil_info = '0;
   logic fir_info_valid = 1'b0;
   logic [MDT_FINFO_W-1:0] fir_info = '0;
+  logic ffw_gain_valid = 1'b0;
+  logic [MDT_GAIN_W-1:0] ffw_gain = '0;
   logic [2*MDT_SNAP_W-1:0] sch_snap = '0;
   wire pk_rec_valid;
   wire [MDT_REC_W-1:0] pk_rec_data;
@@ -60,6 +62,8 @@ module tb_pk;
       .pil_info      (pil_info),
       .fir_info_valid(fir_info_valid),
       .fir_info      (fir_info),
+      .ffw_gain_valid(ffw_gain_valid),
+      .ffw_gain      (ffw_gain),
       .sch_snap      (sch_snap),
       .pk_rec_valid  (pk_rec_valid),
       .pk_rec_data   (pk_rec_data),
@@ -79,6 +83,8 @@ module tb_pk;
   int info_delay = -1;
   longint lead_min = 0;
   bit fir_early = 0;
+  bit gain_early = 0;
+  int gain_sent = 0;
   bit tpl_between = 0;
   bit drive_stop = 0;
 
@@ -102,6 +108,7 @@ module tb_pk;
     bits[MDT_CFG_SHOTS_LSB+:12] = snap.shots[11:0];
     bits[MDT_CFG_PKK_LSB+:8] = snap.pkk[7:0];
     bits[MDT_CFG_PKSEP_LSB+:8] = snap.pksep[7:0];
+    bits[MDT_CFG_PKMIN_LSB+:8] = snap.pkmin[7:0];
     bits[MDT_CFG_SFWD_LSB+:11] = snap.sfwd[10:0];
     bits[MDT_CFG_SINV_LSB+:11] = snap.sinv[10:0];
     bits[MDT_CFG_XSHIFT_LSB+:5] = snap.xshift[4:0];
@@ -131,6 +138,7 @@ module tb_pk;
     bits[MDT_FINFO_W1_LSB+:MDT_W1_W] = job.w1[MDT_W1_W-1:0];
     bits[MDT_FINFO_W2_LSB+:MDT_W2_W] = job.w2[MDT_W2_W-1:0];
     bits[MDT_FINFO_LEN_LSB+:MDT_TLEN_W] = job.len[MDT_TLEN_W-1:0];
+    bits[MDT_FINFO_CMAX_LSB+:16] = job.cmax[15:0];
     return bits;
   endfunction
 
@@ -144,6 +152,7 @@ module tb_pk;
     snap.shots  = 400;
     snap.pkk    = 'h50;
     snap.pksep  = 4;
+    snap.pkmin  = 3;
     snap.sfwd   = 'h7FF;
     snap.sinv   = 0;
     snap.xshift = 17;
@@ -153,7 +162,8 @@ module tb_pk;
     return snap;
   endfunction
 
-  // Threshold 1000 with zero sigma: bg 1.0, W1 = 1000 * 256, G = 2^-8
+  // Threshold 1000 with zero sigma: bg 1.0, W1 = 1000 * 256, G = 2^-8 in
+  // both modes
   function automatic pk_job job_default(int chan);
     pk_job job = new();
     pk_snap_t snap = frames[frames.size()-1];
@@ -172,6 +182,8 @@ module tb_pk;
     job.w1   = 1000 * 256;
     job.w2   = 0;
     job.len  = 16;
+    job.cmax = 2048;
+    job.gain = snap.coded ? -8 : 0;
     job.data = new[nbins];
     job.asat = new[nbins];
     foreach (job.data[i]) begin
@@ -209,9 +221,27 @@ module tb_pk;
   // ==========================================================================
   // Drivers
   // ==========================================================================
+  // A PULSE job's gain word is ignored by the unit, so it carries noise here
+  task automatic send_gain(int index);
+    pk_job job = jobs[index];
+    @(negedge clk);
+    ffw_gain_valid = 1'b1;
+    ffw_gain = frames[job.frame_index].coded ? job.gain[7:0] : 8'($urandom());
+    @(negedge clk);
+    ffw_gain_valid = 1'b0;
+    ffw_gain = '1;
+    gain_sent = index + 1;
+  endtask
+
+  task automatic send_gains_upto(int index);
+    if (index >= jobs.size()) index = jobs.size() - 1;
+    while (gain_sent <= index) send_gain(gain_sent);
+  endtask
+
   task automatic send_info(int index, bit send_fir);
     pk_job job = jobs[index];
     int frame = job.frame_index;
+    send_gains_upto(gain_early ? index + 2 : index);
     // a slot is rewritten only after the frame two back has left the unit
     if (index == frame_first_job[frame]) begin
       if (frame >= 2) begin
@@ -441,6 +471,7 @@ module tb_pk;
     frame_first_job.delete();
     info_cycle.delete();
     last_sample_cycle.delete();
+    gain_sent = 0;
     frame_lasts.delete();
     expected.delete();
     expected_job.delete();

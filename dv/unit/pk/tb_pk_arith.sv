@@ -28,10 +28,11 @@ module tb_pk_arith;
   // ==========================================================================
   // Units under test
   // ==========================================================================
-  // Divider shapes used by the unit: interpolation, SNR and segment ratio,
-  // plus a wide dividend with a narrow divisor.
+  // The unit's shared divider (B), the interpolation and ratio shapes the
+  // divider serves (A, C) on their own, and a wide dividend with a narrow
+  // divisor.
   localparam A_N = 27, A_D = 21, A_Q = 8;
-  localparam B_N = 46, B_D = 32, B_Q = 16;
+  localparam B_N = 36, B_D = 28, B_Q = 28;
   localparam C_N = 28, C_D = 12, C_Q = 28;
   localparam D_N = 40, D_D = 9, D_Q = 34;
   localparam TAG_W = 16;

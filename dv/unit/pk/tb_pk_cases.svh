@@ -17,7 +17,14 @@ function automatic pk_snap_t snap_random(int size);
   snap.coded = $urandom_range(0, 1);
   snap.shots = $urandom_range(1, 4095);
   snap.pkk   = $urandom_range(0, 255);
-  snap.pksep = ($urandom_range(0, 9) == 0) ? $urandom_range(1, 255) : $urandom_range(1, 24);
+  snap.pksep = ($urandom_range(0, 9) == 0) ? $urandom_range(25, 63) : $urandom_range(1, 24);
+  case ($urandom_range(
+      0, 5
+  ))
+    0, 1: snap.pkmin = 0;
+    2, 3, 4: snap.pkmin = $urandom_range(1, 8);
+    default: snap.pkmin = $urandom_range(9, 255);
+  endcase
   if ($urandom_range(0, 1)) begin
     snap.sfwd   = $urandom_range(0, 2047);
     snap.sinv   = $urandom_range(0, 2047);
@@ -45,6 +52,9 @@ function automatic pk_job job_random(int chan);
   if ($urandom_range(0, 3) == 0) job.w1 = -job.w1;
   job.w2 = rand_bits(40);
   job.len = ($urandom_range(0, 19) == 0) ? 0 : $urandom_range(1, 256);
+  job.cmax = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 65535) : $urandom_range(0, 4096);
+  job.gain = ($urandom_range(0, 9) == 0) ? $urandom_range(0, 255) - 128 :
+      $urandom_range(0, 50) - 40;
   job.hsat = ($urandom_range(0, 7) == 0);
   job.clamp = ($urandom_range(0, 7) == 0);
   job.clamp_bin = $urandom_range(0, nbins - 1);
@@ -214,13 +224,14 @@ task automatic formula_case();
     real sigma_real;
     real mean_real;
     int e;
+    snap.pkmin = 0;
     new_frame(snap);
     job = job_random(0);
     job.bg = $urandom_range(256, 1 << 20);
     job.w1 = $urandom_range(1, 1 << 22);
     job.w2 = longint'($urandom_range(1, 1 << 30)) << $urandom_range(0, 9);
     thr = m_thresholds(snap, job);
-    e = m_gain_exp(snap);
+    e = m_gain_exp(snap, job);
     g = 2.0 ** e;
     mean_real = 16.0 * g * (job.bg / 256.0) * job.w1;
     for (int s = 0; s < 16; s++) begin
@@ -310,7 +321,7 @@ task automatic case_many();
   job = job_default(6);
   for (int p = 0; p < 127; p++) job.data[2*p+1] = 5000 - p;
   add_job(job);
-  expect_lags(1, '{1, 5, 9, 13});
+  expect_lags(1, '{1});
   run_and_check();
 endtask
 
@@ -525,6 +536,7 @@ task automatic case_b2b_fir_early();
   random_frames(0, 2, 16, 16);
   gap_percent = 0;
   fir_early   = 1;
+  gain_early  = 1;
   run_and_check();
 endtask
 
@@ -576,6 +588,280 @@ task automatic case_late_info();
     fail($sformatf("summary lead %0d, wanted the %0d limit", lead_min, LEAD));
 endtask
 
+// ----------------------------------------------------------------------------
+// Separation chains
+// ----------------------------------------------------------------------------
+// Expected survivors of a chain of spikes spaced so that only neighbours are
+// closer than SEP, written from the chain shape rather than from the model
+function automatic void chain_expect(int lags[$], int heights[$], int sep, ref int want[$]);
+  want.delete();
+  foreach (lags[i]) begin
+    bit removed = 0;
+    if (i > 0 && lags[i] - lags[i-1] < sep && heights[i-1] >= heights[i]) removed = 1;
+    if (i + 1 < lags.size() && lags[i+1] - lags[i] < sep && heights[i+1] > heights[i]) removed = 1;
+    if (!removed && want.size() < 4) want.push_back(lags[i]);
+  end
+endfunction
+
+task automatic case_chains();
+  int sep_list[3] = '{3, 4, 9};
+  int chains = 0;
+  foreach (sep_list[si]) begin
+    pk_snap_t snap = snap_default(0);
+    snap.pksep = sep_list[si];
+    new_frame(snap);
+    for (int spacing = sep_list[si] - 1; spacing <= sep_list[si] + 1; spacing++) begin
+      for (int shape = 0; shape < 4; shape++) begin
+        pk_job job = job_default(jobs.size() % 16);
+        int lags[$];
+        int heights[$];
+        int want[$];
+        int count = 2 + (shape + spacing) % 5;
+        int start = 40;
+        // rising, falling, equal, rising then falling
+        for (int i = 0; i < count; i++) begin
+          int height;
+          case (shape)
+            0: height = 3000 + 100 * i;
+            1: height = 3000 - 100 * i;
+            2: height = 3000;
+            default: height = 3000 + 100 * ((i < count / 2) ? i : count - i);
+          endcase
+          lags.push_back(start + spacing * i);
+          heights.push_back(height);
+          job.data[start+spacing*i] = height;
+        end
+        // a second chain of the same shape ends at the last lag
+        add_job(job);
+        chain_expect(lags, heights, snap.pksep, want);
+        expect_lags(jobs.size() - 1, want);
+        chains++;
+      end
+    end
+  end
+
+  // Maxima at lag 0 and at the last lag, each with a neighbour inside SEP
+  begin
+    pk_snap_t snap = snap_default(0);
+    pk_job job;
+    snap.pksep = 4;
+    new_frame(snap);
+    job = job_default(1);
+    job.data[0] = 4000;
+    job.data[2] = 3000;
+    job.data[251] = 3000;
+    job.data[253] = 3500;
+    job.data[255] = 3600;
+    add_job(job);
+    expect_lags(jobs.size() - 1, '{0, 255});
+    job = job_default(2);
+    job.data[0] = 3000;
+    job.data[2] = 4000;
+    job.data[253] = 3700;
+    job.data[255] = 3600;
+    add_job(job);
+    expect_lags(jobs.size() - 1, '{2, 253});
+    chains += 2;
+  end
+
+  // The specification's example: 13 is removed by 10, and removes 16
+  begin
+    pk_snap_t snap = snap_default(0);
+    pk_job job;
+    snap.pksep = 4;
+    new_frame(snap);
+    job = job_default(3);
+    job.data[10] = 1900;
+    job.data[13] = 1800;
+    job.data[16] = 1700;
+    add_job(job);
+    expect_lags(jobs.size() - 1, '{10});
+    chains++;
+  end
+  $display("  %0d chains", chains);
+  run_and_check();
+endtask
+
+// ----------------------------------------------------------------------------
+// Random separation, many short channels
+// ----------------------------------------------------------------------------
+task automatic case_random_sep();
+  int channels = 10000;
+  int frames_needed = (channels + 15) / 16;
+  int echo_hist[5] = '{0, 0, 0, 0, 0};
+  int removed_by_removed = 0;
+  watchdog_limit = 40_000_000;
+  for (int f = 0; f < frames_needed; f++) begin
+    pk_snap_t snap = snap_default(0);
+    snap.pksep = $urandom_range(1, 9);
+    snap.pkmin = $urandom_range(0, 3);
+    new_frame(snap);
+    for (int c = 0; c < 16 && jobs.size() < channels; c++) begin
+      pk_job job = job_default(c);
+      int clusters = $urandom_range(0, 3);
+      for (int k = 0; k < 256; k++) job.data[k] = $urandom_range(0, 900);
+      // clusters of maxima spaced around SEP, now and then at either end
+      for (int q = 0; q < clusters; q++) begin
+        int count = $urandom_range(1, 6);
+        int lag = $urandom_range(0, 255);
+        int pick = $urandom_range(0, 7);
+        if (pick == 0) lag = $urandom_range(0, 1);
+        if (pick == 1) lag = 255 - $urandom_range(0, 1) - (count - 1) * (snap.pksep + 1);
+        for (int i = 0; i < count && lag >= 0 && lag < 256; i++) begin
+          job.data[lag] = 1000 + 50 * $urandom_range(0, 6);
+          lag += $urandom_range(2, snap.pksep + 1);
+        end
+      end
+      job.asat[$urandom_range(0, 255)] = ($urandom_range(0, 31) == 0);
+      add_job(job);
+    end
+  end
+
+  // A few statistics on how often the rule differs from a pending maximum
+  foreach (jobs[j]) begin
+    pk_rec_t recs[$];
+    int echoes = 0;
+    m_channel(frames[jobs[j].frame_index], jobs[j], recs);
+    foreach (recs[i]) if (recs[i].data[3:0] == 4'h1) echoes++;
+    echo_hist[echoes]++;
+    removed_by_removed += chain_count(frames[jobs[j].frame_index], jobs[j]);
+  end
+  $display("  channels with 0..4 echoes: %0d %0d %0d %0d %0d", echo_hist[0], echo_hist[1],
+           echo_hist[2], echo_hist[3], echo_hist[4]);
+  $display("  %0d candidates removed only by a removed candidate", removed_by_removed);
+  if (removed_by_removed < 500) fail("too few chains in the random separation case");
+  gap_percent = 0;
+  run_and_check();
+endtask
+
+// Candidates whose only larger neighbours inside SEP are themselves removed
+function automatic int chain_count(pk_snap_t snap, pk_job job);
+  pk_thr_t thr = m_thresholds(snap, job);
+  int cand[$];
+  bit removed[$];
+  int count = 0;
+  for (int k = 0; k < 256; k++) begin
+    bit ok = job.data[k] > thr.thr[(k+15>255?255 : k+15)>>4];
+    if (k > 0) ok &= job.data[k] >= job.data[k-1];
+    if (k < 255) ok &= job.data[k] > job.data[k+1];
+    if (ok) cand.push_back(k);
+  end
+  foreach (cand[i]) begin
+    bit r = 0;
+    foreach (cand[j]) begin
+      int d = (cand[i] > cand[j]) ? cand[i] - cand[j] : cand[j] - cand[i];
+      if (i == j || d >= snap.pksep) continue;
+      if (job.data[cand[j]] > job.data[cand[i]] ||
+          (job.data[cand[j]] == job.data[cand[i]] && cand[j] < cand[i]))
+        r = 1;
+    end
+    removed.push_back(r);
+  end
+  foreach (cand[i]) begin
+    bit by_survivor = 0;
+    if (!removed[i]) continue;
+    foreach (cand[j]) begin
+      int d = (cand[i] > cand[j]) ? cand[i] - cand[j] : cand[j] - cand[i];
+      if (i == j || d >= snap.pksep || removed[j]) continue;
+      if (job.data[cand[j]] > job.data[cand[i]] ||
+          (job.data[cand[j]] == job.data[cand[i]] && cand[j] < cand[i]))
+        by_survivor = 1;
+    end
+    if (!by_survivor) count++;
+  end
+  return count;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Detection floor
+// ----------------------------------------------------------------------------
+// Zero background, PULSE with e = -8 and C_max = 2048: one photon on the
+// largest coefficient gives 16 * 2048 / 256 = 128, and the floor is 128
+// per CFG_PK_MIN photon.
+task automatic case_floor();
+  int pmin_list[3] = '{2, 3, 0};
+  foreach (pmin_list[f]) begin
+    pk_snap_t snap = snap_default(0);
+    pk_job job;
+    snap.pkmin = pmin_list[f];
+    new_frame(snap);
+    job = job_default(f);
+    job.bg = 0;
+    job.w1 = 0;
+    job.w2 = 0;
+    job.data[30] = 128;
+    job.data[60] = 128;
+    job.data[61] = 64;
+    job.data[100] = 384;
+    job.data[99] = 128;
+    job.data[101] = 256;
+    job.data[150] = 512;
+    job.data[200] = 128;
+    add_job(job);
+  end
+  expect_lags(0, '{100, 150});
+  expect_lags(1, '{150});
+  expect_lags(2, '{30, 60, 100, 150});
+  run_and_check();
+endtask
+
+// ----------------------------------------------------------------------------
+// Gain exponents
+// ----------------------------------------------------------------------------
+// One channel at three exponents, its samples scaled by 2^g. Every term is
+// exact at these exponents, so the records may differ only in gain and
+// amplitude.
+task automatic case_exponents();
+  int gains[3] = '{-2, 0, 3};
+  int base[256];
+  pk_snap_t snap = snap_default(0);
+  pk_rec_t recs[3][$];
+  snap.coded = 1;
+  snap.pkk   = 1;
+  snap.pkmin = 2;
+  snap.pksep = 6;
+  new_frame(snap);
+  foreach (base[k]) base[k] = 0;
+  for (int p = 0; p < 12; p++) begin
+    int centre = 15 + 19 * p;
+    int height = 600 + 150 * (p % 5);
+    base[centre-1] = height / 2;
+    base[centre]   = height;
+    base[centre+1] = height / 3 + 7 * p;
+  end
+  foreach (gains[i]) begin
+    pk_job job = job_default(i);
+    job.gain = gains[i];
+    job.len  = 40;
+    job.bg   = 4096;
+    job.w1   = 6;
+    job.w2   = 1 << 18;
+    job.cmax = 100;
+    for (int s = 0; s < 16; s++) job.dseg[s] = 400 - 10 * s;
+    foreach (base[k]) job.data[k] = base[k] * (1 << (gains[i] + 2));
+    add_job(job);
+    m_channel(snap, job, recs[i]);
+  end
+  if (recs[0].size() < 4) fail("too few echoes in the exponent case");
+  for (int i = 1; i < 3; i++) begin
+    if (recs[i].size() != recs[0].size()) fail("echo count depends on the exponent");
+    foreach (recs[0][r]) begin
+      bit [127:0] a = recs[0][r].data;
+      bit [127:0] b = recs[i][r].data;
+      if (a[3:0] !== b[3:0] || a[19:8] !== b[19:8] || a[63:48] !== b[63:48] ||
+          a[82:64] !== b[82:64])
+        fail($sformatf("record %0d differs at gain %0d", r, gains[i]));
+      if ($signed(b[113:96]) != $signed(a[113:96]) * (1 << (gains[i] - gains[0])))
+        fail($sformatf("amplitude of record %0d not scaled at gain %0d", r, gains[i]));
+      if ($signed(b[27:20]) != gains[i] || $signed(a[27:20]) != gains[0])
+        fail($sformatf("gain field of record %0d", r));
+    end
+  end
+  $display("  %0d echoes equal in range, SNR and flags at gains -2, 0 and 3", recs[0].size());
+  gain_early = 1;
+  run_and_check();
+endtask
+
 task automatic run_case(string name);
   case (name)
     "single": case_single();
@@ -602,6 +888,10 @@ task automatic run_case(string name);
     "float": float_case();
     "random_coarse": case_random_coarse();
     "late_info": case_late_info();
+    "chains": case_chains();
+    "random_sep": case_random_sep();
+    "floor": case_floor();
+    "exponents": case_exponents();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

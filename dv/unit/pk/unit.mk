@@ -4,7 +4,8 @@
 
 BENCHES   += pk
 pk_TOP    := tb_pk
-pk_SRCS   := $(COMMON_RTL) rtl/mdt_sqrt.v rtl/mdt_pk_thr.v rtl/mdt_pk.v \
+pk_SRCS   := $(COMMON_RTL) rtl/mdt_sqrt.v rtl/mdt_pk_thr.v rtl/mdt_pk_cand.v \
+             rtl/mdt_pk_rec.v rtl/mdt_pk.v \
              dv/checkers/mdt_pk_chk.sv dv/unit/pk/tb_pk.sv
 pk_DEPS   := dv/unit/pk/pk_model.svh dv/unit/pk/tb_pk_cases.svh
 # The bench's coroutine tasks take GCC over 15 minutes at -O1; the cases
@@ -20,4 +21,4 @@ TESTS += pk.single pk.double pk.tie pk.many pk.edges pk.coded_lag pk.dead \
          pk.nobg pk.notpl pk.flags pk.snr pk.formula pk.random_256 pk.random_512 \
          pk.random_1024 pk.random_2048 pk.random_gaps pk.random_mixed pk.b2b_256 \
          pk.b2b_fir_early pk.reset_mid pk.float pk.random_coarse \
-         pk.late_info
+         pk.late_info pk.chains pk.random_sep pk.floor pk.exponents
