@@ -24,6 +24,7 @@ HIT_RATIO = 0.99
 SEGMENTS = 16
 TAPS = 16
 CNT_MAX = 4095
+PK_MIN_RESET = 3
 
 
 # ----------------------------------------------------------------------------
@@ -73,6 +74,7 @@ def parse_settings(words):
                 "xshift", "fshift", "pkk", "pksep", "coef"):
         if key not in cfg:
             fail(f"frame settings lack '{key}'")
+    cfg.setdefault("pkmin", PK_MIN_RESET)
     if len(cfg["coef"]) != TAPS:
         fail("frame settings need 16 coefficients")
     return cfg
@@ -192,33 +194,32 @@ def background(x, dead_from, clamp_at):
 # ----------------------------------------------------------------------------
 # Correlation
 # ----------------------------------------------------------------------------
+# Both filters return the exact correlation (G = 1) with W1, W2, the window
+# length and C_max. Ranges and SNR do not depend on G, so the scaling of the
+# transforms does not enter the float model.
 def pulse_filter(cfg, x):
     coef = np.array(cfg["coef"], dtype=np.float64)
     padded = np.concatenate([x, np.zeros(TAPS - 1)])
     y = signal.correlate(padded, coef, mode="valid")
-    gain = 2.0 ** -cfg["fshift"]
-    return y * gain, gain, float(np.sum(coef)), float(np.sum(coef * coef)), TAPS
+    return (y, 1.0, float(np.sum(coef)), float(np.sum(coef * coef)), TAPS,
+            float(np.max(np.abs(coef))))
 
 
-def coded_filter(cfg, x, template):
+def coded_filter(x, template):
     n = len(x)
-    log2n = int(math.log2(n))
     t = np.zeros(n)
     t[:256] = template[:min(256, n)]
     y = np.real(np.fft.ifft(np.fft.fft(x) * np.conj(np.fft.fft(t))))
-    active = (1 << log2n) - 1
-    sf = bin(cfg["sfwd"] & active).count("1")
-    si = bin(cfg["sinv"] & active).count("1")
-    gain = 2.0 ** (log2n - 2 * sf - cfg["xshift"] - si)
     nonzero = np.nonzero(t)[0]
     length = int(nonzero[-1]) + 1 if len(nonzero) else 0
-    return y * gain, gain, float(np.sum(t)), float(np.sum(t * t)), length
+    return (y, 1.0, float(np.sum(t)), float(np.sum(t * t)), length,
+            float(np.max(np.abs(t))))
 
 
 # ----------------------------------------------------------------------------
 # Detection
 # ----------------------------------------------------------------------------
-def detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from):
+def detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from, c_max):
     n = len(y)
     coded = bool(cfg["mode"] & 1)
     seg = n // SEGMENTS
@@ -239,45 +240,35 @@ def detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from):
         return gain * math.sqrt(max(16.0 * bg * w2 * s / d, 0.0))
 
     mean = gain * bg * w1
-    thresholds = np.array([mean + k_sigma * sigma(k) for k in range(n)])
+    floor = 16.0 * gain * cfg["pkmin"] * c_max
+    thresholds = np.array([max(mean + k_sigma * sigma(k), floor) for k in range(n)])
 
-    # local maxima as in the Peak Detection datasheet: above the threshold,
-    # at least the left neighbour, above the right one
+    # local maxima: above the threshold, at least the left neighbour and
+    # above the right one, a missing neighbour passes
     left = np.concatenate([[-np.inf], y[:-1]])
     right = np.concatenate([y[1:], [-np.inf]])
-    cand = np.nonzero((y > thresholds) & (y >= left) & (y > right))[0]
+    lags = np.nonzero((y > thresholds) & (y >= left) & (y > right))[0]
+    cand = [int(k) for k in lags
+            if not (coded and k > n - width) and not (dead_from is not None and
+                                                      k + win >= dead_from)]
 
-    # separation in stream order, the larger wins, the nearer on a tie
-    found = []
-    pending = None
-    for k in (int(v) for v in cand):
-        if coded and k > n - width:
-            continue
-        if dead_from is not None and k + win >= dead_from:
-            continue
-        if len(found) == 4:
-            break
-        if pending is None:
-            pending = k
-        elif k - pending < cfg["pksep"]:
-            if y[k] > y[pending]:
-                pending = k
-        else:
-            found.append(pending)
-            pending = k if len(found) < 4 else None
-    if pending is not None and len(found) < 4:
-        found.append(pending)
+    # separation over the original candidates: the smaller of two closer
+    # than CFG_PK_SEP goes, the later of two equal ones
+    sep = cfg["pksep"]
+    kept = [m for m in cand
+            if all(y[m] > y[j] for j in cand if m - sep < j < m) and
+            all(y[m] >= y[j] for j in cand if m < j < m + sep)]
 
     result = []
-    for k in found:
+    for k in kept[:4]:
         edge = k == 0 or k == n - 1 or (not coded and k > n - 16)
         if edge:
             continue
         a, c0, b = y[k - 1], y[k], y[k + 1]
         denom = a - 2.0 * c0 + b
         offset = 0.0 if denom == 0 else 0.5 * (a - b) / denom
-        sg = sigma(k)
-        snr = math.inf if sg == 0 else (c0 - mean) / sg
+        den = max(sigma(k), floor)
+        snr = math.inf if den == 0 else (c0 - mean) / den
         result.append((k + offset, snr))
     return result
 
@@ -324,10 +315,11 @@ def main():
             if bg is None:
                 continue
             if coded:
-                y, gain, w1, w2, width = coded_filter(cfg, x, frame["template"])
+                y, gain, w1, w2, width, c_max = coded_filter(x, frame["template"])
             else:
-                y, gain, w1, w2, width = pulse_filter(cfg, x)
-            for rng, snr in detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from):
+                y, gain, w1, w2, width, c_max = pulse_filter(cfg, x)
+            for rng, snr in detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from,
+                                       c_max):
                 if snr < SNR_MIN:
                     continue
                 total += 1
