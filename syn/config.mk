@@ -32,3 +32,6 @@ export PLACE_DENSITY     = 0.55
 # The twiddle and pile-up tables are inferred as ROMs and mapped to logic.
 # Every RAM above 4,096 bits is already a macro instance by the RAM wrappers.
 export SYNTH_MEMORY_MAX_BITS = 32768
+
+# Default multiplier mapping: Booth is 12 % larger and the wrapped operators
+# are smaller only at less slack (Synthesis and Timing, section 4).

@@ -1,0 +1,187 @@
+=========================================
+Meerschaum-DTOF Synthesis and Timing
+=========================================
+
+1 Flow
+======
+
+The design is synthesized by the OpenROAD flow scripts with the IHP SG13G2
+platform from ``syn/config.mk``. Yosys reads the shipped file list through
+the slang frontend and keeps every module as its own level of hierarchy, so
+the netlist and its reports can be split by unit. RAMs above 4,096 bits are
+IHP SG13G2 SRAM macros instantiated by the RAM wrappers, and the remaining
+memories are mapped to flip-flops and logic. The clock constraint is
+``syn/mdt_top.sdc``: one clock of 12.5 ns (80 MHz) with 0.25 ns of
+uncertainty, and 40 % of the period outside the block on every data port.
+
+Figures are taken from a clean export of one commit (``git archive``), so
+that they belong to that commit, with ``FLOW_DIR`` outside the source tree.
+The following table lists the targets.
+
+===================== =======================================================
+Target                Action
+===================== =======================================================
+``make synth``        Yosys synthesis of ``mdt_top`` into ``FLOW_DIR``
+``make synth-report`` area per unit from the flow's ``synth_stat.txt``
+``make sta``          OpenSTA at the slow and fast corners on the synthesized
+                      netlist, before placement
+===================== =======================================================
+
+``make synth-report`` and ``make sta`` read the run in ``FLOW_DIR`` (by
+default ``$TMPDIR/mdt_flow``) and write to ``BUILD``. Both fail on a missing
+report, a missing section or a line they cannot parse.
+
+2 Area per Unit
+===============
+
+The following table gives the area of commit 1a2accd, measured by
+``make synth`` and then ``make synth-report``. The two lanes are summed in
+the rows of the lane units. Cell area is that of the standard cells, from
+the typical Liberty views. Macro area is the Liberty area of the SRAM
+macros. The row ``top glue`` holds the cells of ``mdt_top``, ``mdt_lane``
+and ``mdt_rst_sync`` outside the units.
+
+======== ========= ======= =============== ========== ====== ================
+Unit     Instances   Cells Cell area (um2) Flip-flops Macros Macro area (um2)
+======== ========= ======= =============== ========== ====== ================
+mdt_tdc          1  26,339         564,402      6,316      0                0
+mdt_hst          1  18,821         335,967      2,899     32        4,485,846
+mdt_seq          1     963          17,951        197      0                0
+mdt_sch          1  10,624         165,803      1,476      0                0
+mdt_pil          2  40,329         635,557      4,978      0                0
+mdt_fir          2  90,184       1,196,970      6,128      0                0
+mdt_ffw          2 233,167       3,530,544     26,710     16        1,232,277
+mdt_xsp          2  27,540         359,851      1,762      4          626,731
+mdt_fiv          2 231,852       3,526,472     26,734     16        1,232,277
+mdt_pk           2  84,920       1,633,456     17,812      0                0
+mdt_wr           1   7,737         198,149      2,243      4          385,067
+mdt_reg          1  30,466         804,100      8,982      0                0
+top glue         -       3             105          2      0                0
+total            - 802,945      12,969,328    106,239     72        7,962,198
+======== ========= ======= =============== ========== ====== ================
+
+The whole block is 20.93 mm2 before placement, of which 12.97 mm2 are
+standard cells and 7.96 mm2 are SRAM macros. The two transforms
+(``mdt_ffw`` and ``mdt_fiv``) take 54 % of the standard-cell area. The
+script checks that the rows add up to the totals of the flow's report.
+
+3 Timing before Placement
+=========================
+
+``make sta`` times the netlist written by Yosys (``1_2_yosys.v``) with
+OpenSTA at two corners, before placement and with ideal clocks. Because the
+reset net is unbuffered before placement, recovery and removal checks are
+left to the layout run and only data pins are timed. No wire load or
+parasitics are applied. The following table lists the views of each corner.
+
+====== ===================================== ================================
+Corner Standard cells                        SRAM macros
+====== ===================================== ================================
+slow   ``sg13g2_stdcell_slow_1p08V_125C``    ``*_slow_1p08V_125C``
+fast   ``sg13g2_stdcell_fast_1p32V_m40C``    ``*_fast_1p32V_m55C``
+====== ===================================== ================================
+
+Paths are split into four disjoint groups by their start and end points:
+``in2out``, ``in2reg``, ``reg2out`` and ``reg2reg``. The SRAM macros count as
+registers. A register path is one of group ``reg2reg``, and it must keep at
+least 3 ns of setup slack before placement so that wires and the clock tree
+fit in the period. ``make sta`` prints the worst twenty endpoints with their
+units and logic depth (cells between the start and end points), and every
+register path under the margin grouped by start and end register
+(``STA_MARGIN``, 3 ns by default).
+
+The following table gives the results for commit 1a2accd, measured by
+``make sta``. Slacks are in ns.
+
+==================================== ======== ======== ======================
+Figure                               Slow     Fast     Worst path (depth)
+==================================== ======== ======== ======================
+setup, ``in2out``                    1.749    2.044    ``penable`` to
+                                                       ``pslverr`` (2)
+setup, ``in2reg``                    3.544    5.723    ``paddr`` to
+                                                       ``mdt_reg``
+                                                       ``reg_err_s1`` (19)
+setup, ``reg2out``                   4.980    6.322    ``mdt_wr``
+                                                       ``wr_fifo_wptr`` to
+                                                       ``pslverr`` (9)
+setup, ``reg2reg``                   4.029    9.197    ``mdt_hst`` bank macro
+                                                       read data to
+                                                       ``mdt_hst_rd``
+                                                       ``word_s2`` (5)
+register paths under 3 ns            none     none
+hold, worst                          -0.981   -0.524   ``mdt_xsp``
+                                                       ``tpl_low_q`` to the
+                                                       template macro
+                                                       ``A_DIN``
+hold, endpoints below zero           3,208    96,737
+==================================== ======== ======== ======================
+
+Every register path keeps the 3 ns margin at both corners. The worst
+register paths all start at SRAM read data. A run with ``STA_MARGIN=5.0``
+lists only three kinds under 5 ns at the slow corner: the histogram bank
+read into the readout register ``word_s2`` (4.029 ns), the bank read into
+the increment engine register ``add_word_s2`` (4.429 ns), and the template
+RAM read into the cross-spectrum register ``rd_word_q`` (4.589 ns). No
+path between flip-flops is under 5 ns.
+
+The worst data path overall is the combinational APB response from
+``penable`` to ``pslverr``. It is a port path, and its slack depends on the
+40 % budgets of the SDC on both sides.
+
+Hold is not met with ideal clocks. The clock uncertainty of 0.25 ns applies
+to hold as well, and at the fast corner it exceeds the delay of most direct
+flip-flop to flip-flop paths. The SRAM data inputs also require about
+0.4 ns of hold at the fast corner. Hold is repaired by the layout flow after
+clock-tree synthesis, so these figures are listed only for tracking.
+
+4 Multiplier Mapping
+====================
+
+``mdt_mul2`` is a signed multiplier with registered operands and a
+registered product. The shipped build contains 113 of them, so their
+mapping decides a large part of the logic area. One 19 x 18 instance in a
+wrapper was synthesized alone by the flow's ``synth`` step with the settings
+of ``syn/config.mk`` and each mapping option, then timed by ``syn/sta.tcl``.
+No make target of the project runs this comparison. Every variant
+holds the same 74 flip-flops, and its register path is the product itself.
+
+The following table gives the results. The slack is that of the register
+path at the slow corner, before placement.
+
+====================================== ====== =========== ========== ======= ========
+Mapping                                Cells  Area (um2)  Slack slow Slack   Depth
+                                                          (ns)       fast
+                                                                     (ns)
+====================================== ====== =========== ========== ======= ========
+default (shipped)                      3,414  38,595      6.159      9.713   29
+Booth (``synth -booth``)               3,730  43,296      6.421      9.797   29
+wrapped operators, Han-Carlson adders  2,729  31,584      5.673      9.463   21
+wrapped operators, Kogge-Stone adders  2,827  32,504      5.871      9.553   21
+wrapped operators, Sklansky adders     2,737  31,738      5.357      9.329   21
+wrapped operators, Brent-Kung adders   2,675  31,084      5.308      9.304   22
+Booth and wrapped, Han-Carlson adders  2,305  28,039      4.704      9.017   22
+Booth and wrapped, Kogge-Stone adders  2,396  28,873      4.932      9.120   21
+Booth and wrapped, Sklansky adders     2,260  27,543      4.672      9.027   23
+Booth and wrapped, Brent-Kung adders   2,209  27,182      4.328      8.862   25
+ABC area script (``ABC_AREA``)         4,164  41,620      7.583      10.260  29
+====================================== ====== =========== ========== ======= ========
+
+Booth encoding is obtained with ``-booth`` in ``SYNTH_OPERATIONS_ARGS``. The
+Booth choice of ``SYNTH_WRAPPED_MULTIPLIERS`` has no effect with the Yosys
+of the flow, because the flow wraps ``$macc`` cells only and Yosys now
+creates ``$macc_v2``. Its results equal those of the plain wrapped rows.
+The wrapped-operator flow maps the rest of the logic with ``abc_new``
+instead of ``abc``, and its database step requires
+``OPENROAD_HIERARCHICAL``, which changes the layout flow.
+
+No option is smaller at the same timing. Booth alone is 12 % larger, and
+every smaller variant loses 0.3 to 1.8 ns of slack on the product. The
+default mapping is therefore kept in ``syn/config.mk``. The Booth and
+Kogge-Stone variant (25 % smaller, 1.2 ns less slack) is the candidate for
+a full-design run.
+
+The netlists of the default, Booth, wrapped Han-Carlson, wrapped Brent-Kung,
+Booth with Han-Carlson and Booth with Kogge-Stone variants were simulated at
+gate level (Icarus Verilog with the IHP SG13G2 cell models) against the
+signed product on 39,998 random and extreme operand pairs without a
+mismatch. The other variants were not simulated.
