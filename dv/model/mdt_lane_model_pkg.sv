@@ -8,11 +8,13 @@
 //   lm_pil(cfg, h, early)   corrected bins and channel summary (lm_pil_result)
 //   lm_fir(cfg, x, asat)    PULSE filter output of one data job (lm_vec.re)
 //   lm_pulse_weights(cfg)   W1, W2 and length 16 of the snapshot
-//   lm_template_job(cfg, t) template spectrum, tsat, W1, W2, L (lm_template)
+//   lm_template_job(cfg, t) template spectrum, bounds, plan, weights (lm_template)
+//   lm_data_bound(cfg, a, early)  sum bound S of a data job
+//   lm_data_plan(cfg, s, tpl)     halving plan, product shift and gain (lm_plan)
 //   lm_ffw / lm_xsp / lm_fiv  the three transform units on one job
-//   lm_coded(cfg, d, asat, tpl)  CODED correlation of one data job
-//   lm_peak(cfg, info, weights, c, asat_any, chan)  records (lm_peak_result)
-//   lm_channel(cfg, h, early, chan, tpl)  whole lane for one data job
+//   lm_coded(cfg, d, asat, tpl, plan)  CODED correlation of one data job
+//   lm_peak(cfg, info, weights, c, asat_any, chan, gain)  records (lm_peak_result)
+//   lm_channel(cfg, h, early, chan, tpl, accepted)  whole lane for one data job
 //
 // Code that also imports mdt_dv_pkg should call these with the package scope,
 // because both packages hold the shared localparams.
@@ -26,6 +28,8 @@ package mdt_lane_model_pkg;
   localparam longint LM_DATA_MAX = 131071;
   localparam longint LM_DATA_MIN = -131072;
   localparam real LM_PI = 3.14159265358979323846;
+  localparam int LM_INV_FRAC = MDT_IFRAC_W;
+  localparam int LM_INV_W = MDT_IDATA_W;
 
   // ==========================================================================
   // Integer helpers
@@ -52,9 +56,18 @@ package mdt_lane_model_pkg;
     return r;
   endfunction
 
-  // Floor of v * 2^e for either sign of e
+  // Floor of v * 2^e for either sign of e. Results beyond 2^62 are clamped
+  // there, far above every saturation limit that follows.
   function automatic longint lm_shift(longint v, int e);
-    if (e >= 0) return v <<< e;
+    longint big;
+    big = longint'(1) <<< 62;
+    if (v == 0) return 0;
+    if (e >= 62) return (v < 0) ? -big : big;
+    if (e >= 0) begin
+      if (v >= (big >>> e)) return big;
+      if (v <= -(big >>> e)) return -big;
+      return v <<< e;
+    end
     if (-e >= 63) return (v < 0) ? -1 : 0;
     return v >>> (-e);
   endfunction
@@ -114,6 +127,8 @@ package mdt_lane_model_pkg;
     int fshift;
     int pk_k;
     int pk_sep;
+    bit auto_scale;
+    int pk_min;
     int coef[MDT_TAPS];
     bit notpl;
     int frame;
@@ -135,6 +150,8 @@ package mdt_lane_model_pkg;
       fshift = MDT_RST_FSHIFT;
       pk_k = MDT_RST_PKK;
       pk_sep = MDT_RST_PKSEP;
+      auto_scale = MDT_RST_AUTO;
+      pk_min = MDT_RST_PKMIN;
       foreach (coef[j]) coef[j] = 0;
       notpl = 0;
       frame = 0;
@@ -167,6 +184,8 @@ package mdt_lane_model_pkg;
       c.fshift = fshift;
       c.pk_k = pk_k;
       c.pk_sep = pk_sep;
+      c.auto_scale = auto_scale;
+      c.pk_min = pk_min;
       c.coef = coef;
       c.notpl = notpl;
       c.frame = frame;
@@ -190,6 +209,8 @@ package mdt_lane_model_pkg;
       fshift = int'(snap[MDT_CFG_FSHIFT_LSB+:MDT_FSHIFT_W]);
       pk_k = int'(snap[MDT_CFG_PKK_LSB+:MDT_PKK_W]);
       pk_sep = int'(snap[MDT_CFG_PKSEP_LSB+:MDT_PKSEP_W]);
+      auto_scale = snap[MDT_CFG_AUTO];
+      pk_min = int'(snap[MDT_CFG_PKMIN_LSB+:MDT_PKMIN_W]);
       for (int j = 0; j < MDT_TAPS; j++)
       coef[j] = int'($signed(snap[MDT_CFG_COEF_LSB+j*MDT_COEF_W+:MDT_COEF_W]));
       notpl = snap[MDT_SNAP_NOTPL];
@@ -215,6 +236,8 @@ package mdt_lane_model_pkg;
       snap[MDT_CFG_FSHIFT_LSB+:MDT_FSHIFT_W] = MDT_FSHIFT_W'(fshift);
       snap[MDT_CFG_PKK_LSB+:MDT_PKK_W] = MDT_PKK_W'(pk_k);
       snap[MDT_CFG_PKSEP_LSB+:MDT_PKSEP_W] = MDT_PKSEP_W'(pk_sep);
+      snap[MDT_CFG_AUTO] = auto_scale;
+      snap[MDT_CFG_PKMIN_LSB+:MDT_PKMIN_W] = MDT_PKMIN_W'(pk_min);
       for (int j = 0; j < MDT_TAPS; j++)
       snap[MDT_CFG_COEF_LSB+j*MDT_COEF_W+:MDT_COEF_W] = MDT_COEF_W'(coef[j]);
       snap[MDT_SNAP_NOTPL] = notpl;
@@ -261,6 +284,19 @@ package mdt_lane_model_pkg;
     longint w1;
     longint w2;
     int     len;
+    longint cmax;
+  endclass
+
+  // Per-job scaling of Interface Specification 9.1. Masks use bit k for the
+  // stage with delay 2^k.
+  class lm_plan;
+    longint sum_bound;
+    longint max_bound;
+    int     fwd;
+    int     inv;
+    int     fwd_exp;
+    int     shift;
+    int     gain;
   endclass
 
   class lm_pil_result;
@@ -303,6 +339,12 @@ package mdt_lane_model_pkg;
     lm_weights weights;
     int        size_code;
     int        sfwd;
+    bit        auto_scale;
+    longint    tmax;
+    longint    tsum;
+    int        tshift;
+    longint    tpk;
+    lm_plan    plan;
   endclass
 
   class lm_peak_result;
@@ -311,6 +353,8 @@ package mdt_lane_model_pkg;
     longint                 sigma        [LM_SEGMENTS];
     longint                 thr          [LM_SEGMENTS];
     int                     gain_exp;
+    longint                 floor_value;
+    lm_plan                 plan;
     int                     lags         [          $];
     bit                     asat;
     bit                     asat_defined;
@@ -485,7 +529,11 @@ package mdt_lane_model_pkg;
       w.w1 += cfg.coef[j];
       w.w2 += longint'(cfg.coef[j]) * cfg.coef[j];
     end
-    w.len = MDT_TAPS;
+    w.len  = MDT_TAPS;
+    w.cmax = 0;
+    foreach (cfg.coef[j])
+    if ((cfg.coef[j] < 0 ? -cfg.coef[j] : cfg.coef[j]) > w.cmax)
+      w.cmax = (cfg.coef[j] < 0) ? -cfg.coef[j] : cfg.coef[j];
     return w;
   endfunction
 
@@ -495,10 +543,12 @@ package mdt_lane_model_pkg;
     w.w1 = 0;
     w.w2 = 0;
     w.len = 0;
+    w.cmax = 0;
     foreach (t[i]) begin
       w.w1 += t[i];
       w.w2 += t[i] * t[i];
       if (t[i] != 0) w.len = (i + 1 > 511) ? 511 : i + 1;
+      if ((t[i] < 0 ? -t[i] : t[i]) > w.cmax) w.cmax = (t[i] < 0) ? -t[i] : t[i];
     end
     return w;
   endfunction
@@ -506,15 +556,26 @@ package mdt_lane_model_pkg;
   // ==========================================================================
   // Transform building blocks
   // ==========================================================================
-  // Halving with rounding when the stage scales
+  // v / 2^s rounded half to even
+  function automatic longint lm_round_even(longint v, int s);
+    longint q, r, half;
+    if (s <= 0) return v;
+    q = v >>> s;
+    r = v - (q <<< s);
+    half = longint'(1) <<< (s - 1);
+    if (r > half || (r == half && q[0])) q = q + 1;
+    return q;
+  endfunction
+
   function automatic longint lm_stage_round(longint v, bit scale);
-    return scale ? ((v + 1) >>> 1) : v;
+    return scale ? lm_round_even(v, 1) : v;
   endfunction
 
   // One SDF butterfly stage in job-relative positions. The output position
   // equals the input position: sums fill the first half of each 2D block and
   // differences the second, as the feedback memory delivers them.
-  function automatic void lm_sdf_stage(lm_vec v, int k, bit type2, bit inverse, bit scale);
+  function automatic void lm_sdf_stage(lm_vec v, int k, bit type2, bit inverse, bit scale,
+                                       int width = MDT_DATA_W);
     int dl, n, pa, pb;
     longint mre, mim, bre, bim, sre, sim, dre, dim;
     bit rot, hit_s, hit_d;
@@ -543,12 +604,12 @@ package mdt_lane_model_pkg;
         sim = lm_stage_round(mim + bim, scale);
         dre = lm_stage_round(mre - bre, scale);
         dim = lm_stage_round(mim - bim, scale);
-        hit_s = lm_sat18_hit(sre) | lm_sat18_hit(sim);
-        hit_d = lm_sat18_hit(dre) | lm_sat18_hit(dim);
-        v.re[pa] = lm_sat18(sre);
-        v.im[pa] = lm_sat18(sim);
-        v.re[pb] = lm_sat18(dre);
-        v.im[pb] = lm_sat18(dim);
+        hit_s = (lm_sat(sre, width) != sre) | (lm_sat(sim, width) != sim);
+        hit_d = (lm_sat(dre, width) != dre) | (lm_sat(dim, width) != dim);
+        v.re[pa] = lm_sat(sre, width);
+        v.im[pa] = lm_sat(sim, width);
+        v.re[pb] = lm_sat(dre, width);
+        v.im[pb] = lm_sat(dim, width);
         rot = v.asat[pa] | v.asat[pb];
         v.asat[pa] = rot | hit_s;
         v.asat[pb] = rot | hit_d;
@@ -572,7 +633,7 @@ package mdt_lane_model_pkg;
     lm_tw_ready = 1;
   endfunction
 
-  function automatic void lm_twiddle_slot(lm_vec v, int s, bit inverse);
+  function automatic void lm_twiddle_slot(lm_vec v, int s, bit inverse, int width = MDT_DATA_W);
     int q, m, e, beta;
     longint wre, wim, pre, pim, yre, yim;
     lm_twiddle_init();
@@ -590,11 +651,11 @@ package mdt_lane_model_pkg;
       wim = inverse ? lm_tw_sin[e] : -lm_tw_sin[e];
       pre = v.re[p] * wre - v.im[p] * wim;
       pim = v.re[p] * wim + v.im[p] * wre;
-      yre = (pre + 16384) >>> 15;
-      yim = (pim + 16384) >>> 15;
-      v.asat[p] = v.asat[p] | lm_sat18_hit(yre) | lm_sat18_hit(yim);
-      v.re[p] = lm_sat18(yre);
-      v.im[p] = lm_sat18(yim);
+      yre = lm_round_even(pre, 15);
+      yim = lm_round_even(pim, 15);
+      v.asat[p] = v.asat[p] | (lm_sat(yre, width) != yre) | (lm_sat(yim, width) != yim);
+      v.re[p] = lm_sat(yre, width);
+      v.im[p] = lm_sat(yim, width);
     end
   endfunction
 
@@ -609,35 +670,164 @@ package mdt_lane_model_pkg;
   endfunction
 
   // ==========================================================================
+  // Job bounds and halving plans
+  // ==========================================================================
+  typedef bit [127:0] lm_wide_t;
+
+  // Least H >= 0 with x <= LIM 2^(H + base)
+  function automatic int lm_least_exp(lm_wide_t x, int base);
+    lm_wide_t lim;
+    lim = lm_wide_t'(MDT_SCALE_LIM);
+    for (int h = 0; h < 100; h++) if (x <= (lim << (h + base))) return h;
+    return 100;
+  endfunction
+
+  function automatic lm_wide_t lm_wide_min(lm_wide_t a, lm_wide_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Lower and upper bounds of 256 log2 x
+  function automatic void lm_log_parts(longint x, output int p, output int m);
+    p = lm_msb(x);
+    if (p <= 8) m = int'((x << (8 - p)) - 256);
+    else m = int'((x >> (p - 8)) - 256);
+  endfunction
+
+  function automatic longint lm_lgd(longint x);
+    int p, m;
+    lm_log_parts(x, p, m);
+    return 256 * p + longint'($floor(256.0 * $ln(1.0 + real'(m) / 256.0) / $ln(2.0)));
+  endfunction
+
+  function automatic longint lm_lgu(longint x);
+    int p, m;
+    if (x <= 0) return 0;
+    lm_log_parts(x, p, m);
+    if (m == 255) return 256 * p + 256;
+    return 256 * p + longint'($ceil(256.0 * $ln(1.0 + real'(m + 1) / 256.0) / $ln(2.0)));
+  endfunction
+
+  // Sum bound S of a data job from the accepted count A and the early shots
+  function automatic longint lm_data_bound(lm_cfg cfg, longint accepted, int early);
+    longint a, d1, d2, lg, s;
+    a = (accepted > 64'h7F_FFFF) ? 64'h7F_FFFF : accepted;
+    if (!cfg.first_photon) return 16 * a;
+    d1 = cfg.shots - early;
+    d2 = (d1 - a > 0) ? d1 - a : 0;
+    lg = lm_lgu(d1) - lm_lgd((d2 > 1) ? d2 : 1);
+    s  = ((16 * longint'(cfg.shots) * lg * MDT_LN2_Q16) >> 24) + 1 + 2 * cfg.num_bins();
+    if (d2 == 0) s += MDT_DATA_FULL;
+    return s;
+  endfunction
+
+  // Template shift e: largest in 0..17 with TMAX 2^e <= LIM
+  function automatic int lm_template_shift(longint tmax);
+    if (tmax == 0) return 0;
+    for (int e = 17; e >= 0; e--) if ((tmax << e) <= MDT_SCALE_LIM) return e;
+    return 0;
+  endfunction
+
+  // Forward plan of a job with bounds S and M: stage i (delay 2^(n-i))
+  // halves when H_i > H_(i-1)
+  function automatic lm_plan lm_forward_plan(int n, longint sum_bound, longint max_bound);
+    lm_plan plan;
+    int h_prev, h;
+    plan = new();
+    plan.sum_bound = sum_bound;
+    plan.max_bound = max_bound;
+    plan.fwd = 0;
+    plan.inv = 0;
+    plan.shift = 0;
+    plan.gain = 0;
+    h_prev = 0;
+    for (int i = 1; i <= n; i++) begin
+      h = lm_least_exp(lm_wide_min(lm_wide_t'(sum_bound), lm_wide_t'(max_bound) << i), 0);
+      if (h > h_prev) plan.fwd |= 1 << (n - i);
+      h_prev = h;
+    end
+    plan.fwd_exp = h_prev;
+    return plan;
+  endfunction
+
+  // Plan of a data job against the stored template
+  function automatic lm_plan lm_data_plan(lm_cfg cfg, longint sum_bound, lm_template tpl);
+    lm_plan plan, tp;
+    int n, mask, base, h_prev, h;
+    lm_wide_t prod, cross_bound, a, b;
+    n = cfg.log2n();
+    mask = (1 << n) - 1;
+    if (!cfg.auto_scale) begin
+      plan = new();
+      plan.sum_bound = sum_bound;
+      plan.max_bound = MDT_DATA_FULL;
+      plan.fwd = cfg.sfwd;
+      plan.inv = cfg.sinv;
+      plan.fwd_exp = lm_pop(cfg.sfwd & mask, n);
+      plan.shift = cfg.xshift + 2;
+      plan.gain = n + 2 - 2 * plan.fwd_exp - plan.shift - lm_pop(cfg.sinv & mask, n);
+      return plan;
+    end
+    plan = lm_forward_plan(n, sum_bound, MDT_DATA_FULL);
+    tp = tpl.plan;
+    // the stored spectrum peak bounds the product tighter than S_t
+    prod = lm_wide_t'(sum_bound) *
+        lm_wide_min(lm_wide_t'(tp.sum_bound), lm_wide_t'(tpl.tpk) << tp.fwd_exp);
+    a = lm_wide_t'(sum_bound) * lm_wide_t'(tp.max_bound);
+    b = lm_wide_t'(MDT_DATA_FULL) * lm_wide_t'(tp.sum_bound);
+    cross_bound = lm_wide_min(a, b);
+    base = plan.fwd_exp + tp.fwd_exp;
+    plan.shift = lm_least_exp(prod, base);
+    h_prev = 0;
+    for (int i = 1; i <= n; i++) begin
+      h = lm_least_exp(lm_wide_min(cross_bound << n, prod << i), plan.shift + base);
+      if (h > h_prev) plan.inv |= 1 << (i - 1);
+      h_prev = h;
+    end
+    plan.gain = n + tpl.tshift - tp.fwd_exp - plan.fwd_exp - plan.shift - h_prev;
+    return plan;
+  endfunction
+
+  // ==========================================================================
   // mdt_ffw, mdt_xsp, mdt_fiv in CODED mode
   // ==========================================================================
-  // Input d[] of one job in stream order; output in stream (bit-reversed) order
-  function automatic lm_vec lm_ffw(lm_cfg cfg, longint d[], bit asat_in[], bit template_job);
+  // Input d[] of one job in stream order, entering shifted left by in_shift;
+  // output in stream (bit-reversed) order
+  function automatic lm_vec lm_ffw(lm_cfg cfg, longint d[], bit asat_in[], int in_shift, int fwd);
     lm_vec v;
     int l;
     longint x;
     l = cfg.log2n();
     v = new(d.size());
     foreach (d[i]) begin
-      x = template_job ? 4 * d[i] : d[i];
+      x = d[i] <<< in_shift;
       v.re[i] = lm_sat18(x);
       v.asat[i] = asat_in[i] | lm_sat18_hit(x);
     end
     for (int k = l - 1; k >= 0; k--) begin
-      lm_sdf_stage(v, k, ((k + l) % 2) == 0, 0, ((cfg.sfwd >> k) & 1) != 0);
+      lm_sdf_stage(v, k, ((k + l) % 2) == 0, 0, ((fwd >> k) & 1) != 0);
       if (lm_slot_at(k, l)) lm_twiddle_slot(v, k, 0);
     end
     return v;
   endfunction
 
-  function automatic lm_vec lm_fiv(lm_cfg cfg, lm_vec z);
+  // Input and stages carry LM_INV_FRAC fraction bits; the output is rounded
+  // once to 18 bits
+  function automatic lm_vec lm_fiv(lm_cfg cfg, lm_vec z, int inv);
     lm_vec v;
     int l;
+    longint out_re, out_im;
     l = cfg.log2n();
     v = z.copy();
     for (int k = 0; k < l; k++) begin
-      if (lm_slot_at(k, l)) lm_twiddle_slot(v, k, 1);
-      lm_sdf_stage(v, k, ((k + l) % 2) == 1 && k >= 1, 1, ((cfg.sinv >> k) & 1) != 0);
+      if (lm_slot_at(k, l)) lm_twiddle_slot(v, k, 1, LM_INV_W);
+      lm_sdf_stage(v, k, ((k + l) % 2) == 1 && k >= 1, 1, ((inv >> k) & 1) != 0, LM_INV_W);
+    end
+    foreach (v.re[i]) begin
+      out_re = lm_round_even(v.re[i], LM_INV_FRAC);
+      out_im = lm_round_even(v.im[i], LM_INV_FRAC);
+      v.asat[i] = v.asat[i] | lm_sat18_hit(out_re);
+      v.re[i] = lm_sat18(out_re);
+      v.im[i] = lm_sat18(out_im);
     end
     return v;
   endfunction
@@ -652,69 +842,95 @@ package mdt_lane_model_pkg;
     d = new[n];
     a = new[n];
     foreach (d[i]) begin
-      d[i] = (i < t.size()) ? t[i] : 0;
+      d[i] = (i < t.size() && i < MDT_TPL_LEN) ? t[i] : 0;
       a[i] = 0;
     end
     tpl = new();
     tpl.weights = lm_template_weights(d);
     tpl.size_code = cfg.size_code;
     tpl.sfwd = cfg.sfwd;
-    x = lm_ffw(cfg, d, a, 1);
+    tpl.auto_scale = cfg.auto_scale;
+    tpl.tmax = 0;
+    tpl.tsum = 0;
+    for (int i = 0; i < MDT_TPL_LEN && i < n; i++) begin
+      longint mag;
+      mag = (d[i] < 0) ? -d[i] : d[i];
+      if (mag > tpl.tmax) tpl.tmax = mag;
+      tpl.tsum += mag;
+    end
+    if (cfg.auto_scale) begin
+      tpl.tshift = lm_template_shift(tpl.tmax);
+      tpl.plan   = lm_forward_plan(cfg.log2n(), tpl.tsum << tpl.tshift, tpl.tmax << tpl.tshift);
+    end else begin
+      tpl.tshift = 2;
+      tpl.plan = new();
+      tpl.plan.sum_bound = tpl.tsum << 2;
+      tpl.plan.max_bound = tpl.tmax << 2;
+      tpl.plan.fwd = cfg.sfwd;
+      tpl.plan.inv = 0;
+      tpl.plan.fwd_exp = lm_pop(cfg.sfwd & ((1 << cfg.log2n()) - 1), cfg.log2n());
+      tpl.plan.shift = 0;
+      tpl.plan.gain = 0;
+    end
+    x = lm_ffw(cfg, d, a, tpl.tshift, tpl.plan.fwd);
     tpl.spec = new(n);
     tpl.tsat = 0;
+    tpl.tpk = 0;
     foreach (x.re[j]) begin
+      longint mag;
       tpl.spec.re[j] = x.re[j];
       tpl.spec.im[j] = lm_sat18(-x.im[j]);
       tpl.tsat |= x.asat[j] | lm_sat18_hit(-x.im[j]);
+      mag = ((tpl.spec.re[j] < 0) ? -tpl.spec.re[j] : tpl.spec.re[j]) +
+          ((tpl.spec.im[j] < 0) ? -tpl.spec.im[j] : tpl.spec.im[j]);
+      if (mag > tpl.tpk) tpl.tpk = mag;
     end
     return tpl;
   endfunction
 
-  function automatic lm_vec lm_xsp(lm_cfg cfg, lm_vec x, lm_template tpl);
+  // Product P / 2^s with LM_INV_FRAC fraction bits kept for the inverse
+  function automatic lm_vec lm_xsp(lm_vec x, lm_template tpl, int shift);
     lm_vec y;
-    int s;
     longint pre, pim, yre, yim;
     y = new(x.re.size());
-    s = cfg.xshift + 2;
     foreach (x.re[j]) begin
       pre = x.re[j] * tpl.spec.re[j] - x.im[j] * tpl.spec.im[j];
       pim = x.re[j] * tpl.spec.im[j] + x.im[j] * tpl.spec.re[j];
-      yre = (pre + (longint'(1) << (s - 1))) >>> s;
-      yim = (pim + (longint'(1) << (s - 1))) >>> s;
-      y.re[j] = lm_sat18(yre);
-      y.im[j] = lm_sat18(yim);
-      y.asat[j] = x.asat[j] | lm_sat18_hit(yre) | lm_sat18_hit(yim) | tpl.tsat;
+      if (shift >= LM_INV_FRAC) begin
+        yre = lm_round_even(pre, shift - LM_INV_FRAC);
+        yim = lm_round_even(pim, shift - LM_INV_FRAC);
+      end else begin
+        yre = pre <<< (LM_INV_FRAC - shift);
+        yim = pim <<< (LM_INV_FRAC - shift);
+      end
+      y.re[j]   = lm_sat(yre, LM_INV_W);
+      y.im[j]   = lm_sat(yim, LM_INV_W);
+      y.asat[j] = x.asat[j] | (y.re[j] != yre) | (y.im[j] != yim) | tpl.tsat;
     end
     return y;
   endfunction
 
-  function automatic lm_vec lm_coded(lm_cfg cfg, longint d[], bit asat_in[], lm_template tpl);
+  function automatic lm_vec lm_coded(lm_cfg cfg, longint d[], bit asat_in[], lm_template tpl,
+                                     lm_plan plan);
     lm_vec x, z;
-    x = lm_ffw(cfg, d, asat_in, 0);
-    z = lm_xsp(cfg, x, tpl);
-    return lm_fiv(cfg, z);
+    x = lm_ffw(cfg, d, asat_in, 0, plan.fwd);
+    z = lm_xsp(x, tpl, plan.shift);
+    return lm_fiv(cfg, z, plan.inv);
   endfunction
 
   // ==========================================================================
   // mdt_pk
   // ==========================================================================
-  function automatic int lm_gain_exp(lm_cfg cfg);
-    int n, mask;
-    if (!cfg.coded) return -cfg.fshift;
-    n = cfg.log2n();
-    mask = (1 << n) - 1;
-    return n - 2 * lm_pop(cfg.sfwd & mask, n) - cfg.xshift - lm_pop(cfg.sinv & mask, n);
-  endfunction
-
   function automatic bit [MDT_REC_W-1:0] lm_pack_record(int rtype, int chan, int index, int flags,
-                                                        int frame, longint snr, longint range,
-                                                        longint amp);
+                                                        int gain, int frame, longint snr,
+                                                        longint range, longint amp);
     bit [MDT_REC_W-1:0] rec;
     rec = '0;
     rec[MDT_REC_TYPE_LSB+:4] = 4'(rtype);
     rec[MDT_REC_CHAN_LSB+:4] = 4'(chan);
     rec[MDT_REC_INDEX_LSB+:2] = 2'(index);
     rec[MDT_REC_FLAGS_LSB+:8] = 8'(flags);
+    rec[MDT_REC_GAIN_LSB+:MDT_GAIN_W] = MDT_GAIN_W'(gain);
     rec[MDT_REC_FRAME_LSB+:16] = 16'(frame);
     rec[MDT_REC_SNR_LSB+:16] = 16'(snr);
     rec[MDT_REC_RANGE_LSB+:19] = 19'(range);
@@ -722,38 +938,70 @@ package mdt_lane_model_pkg;
     return rec;
   endfunction
 
+  // Detection floor 16 G CFG_PK_MIN C_max with 8 fraction bits
+  function automatic longint lm_floor_value(int pk_min, longint cmax, int gain);
+    longint f;
+    f = lm_shift(longint'(pk_min) * cmax, gain + 12);
+    if (f > 64'h0FFF_FFFF) f = 64'h0FFF_FFFF;
+    return f;
+  endfunction
+
+  // Separation: a candidate is removed by any other candidate closer than
+  // SEP that is larger, or equal and earlier
+  function automatic void lm_separate(longint c[], int cand[$], int sep, ref int kept[$]);
+    kept.delete();
+    foreach (cand[i]) begin
+      bit removed;
+      removed = 0;
+      foreach (cand[j]) begin
+        int spacing;
+        if (i == j) continue;
+        spacing = (cand[j] > cand[i]) ? cand[j] - cand[i] : cand[i] - cand[j];
+        if (spacing >= sep) continue;
+        if (c[cand[j]] > c[cand[i]] || (c[cand[j]] == c[cand[i]] && cand[j] < cand[i])) removed = 1;
+      end
+      if (!removed && kept.size() < 4) kept.push_back(cand[i]);
+    end
+  endfunction
+
+  // gain: the channel's exponent g in CODED mode; PULSE uses -CFG_FIR_SHIFT
   function automatic lm_peak_result lm_peak(lm_cfg cfg, lm_pil_result info, lm_weights w,
-                                            longint c[], bit asat_any, int chan);
+                                            longint c[], bit asat_any, int chan, int gain = 0);
     lm_peak_result res;
-    int n, nb, win, wlen, seg, count, pend, flags_ch, flags, k;
-    longint m, prod, r0, rs, fs, a, b, c0, u, v, q, offset, range, num, snr;
+    int n, nb, win, wlen, seg, flags_ch, flags, k;
+    longint m, prod, r0, rs, fs, a, b, c0, u, v, q, offset, range, num, snr, den, floor_int;
     int x, y;
-    bit cand, is_edge;
+    int cand[$];
+    bit ok, is_edge;
 
     res = new();
     n = cfg.log2n();
     nb = cfg.num_bins();
     res.asat = asat_any;
     res.asat_defined = 1;
-    res.gain_exp = lm_gain_exp(cfg);
+    res.gain_exp = cfg.coded ? gain : -cfg.fshift;
+    res.floor_value = lm_floor_value(cfg.pk_min, w.cmax, res.gain_exp);
 
     // channel terms
     m = info.bg * w.w1;
-    res.mean = lm_sat(lm_shift(m, res.gain_exp + 4), 36);
+    res.mean = lm_sat(lm_shift(m, res.gain_exp + 4), 28);
     prod = info.bg * w.w2;
     x = 0;
     while (prod >= (longint'(1) << (28 + 2 * x))) x++;
     r0 = lm_isqrt(prod >> (2 * x));
-    y  = x + res.gain_exp;
+    y = x + res.gain_exp;
+    floor_int = res.floor_value >>> 8;
+    if (floor_int > LM_DATA_MAX) floor_int = LM_DATA_MAX;
 
-    // segment thresholds
+    // segment thresholds with the floor
     for (int s = 0; s < LM_SEGMENTS; s++) begin
       if (info.dseg[s] > 0) rs = (longint'(cfg.shots) << 16) / info.dseg[s];
       else rs = (longint'(1) << 28) - 1;
       fs = lm_isqrt(rs);
       res.sigma[s] = lm_shift(r0 * fs, y);
-      if (res.sigma[s] > 64'hFFFF_FFFF) res.sigma[s] = 64'hFFFF_FFFF;
+      if (res.sigma[s] > 64'h0FFF_FFFF) res.sigma[s] = 64'h0FFF_FFFF;
       res.thr[s] = lm_sat18((res.mean + ((cfg.pk_k * res.sigma[s]) >>> 4)) >>> 8);
+      if (cfg.pk_min > 0 && floor_int > res.thr[s]) res.thr[s] = floor_int;
     end
 
     // channel flags
@@ -764,34 +1012,20 @@ package mdt_lane_model_pkg;
     if (cfg.notpl) flags_ch |= 1 << MDT_RFLAG_NOTPL;
     if (info.nobg) flags_ch |= 1 << MDT_RFLAG_NOBG;
 
-    // candidates, separation, first four
-    wlen  = cfg.coded ? w.len : 16;
-    win   = (wlen < 1) ? 1 : wlen;
-    count = 0;
-    pend  = -1;
+    // candidates after the lag limit and the dead window, then separation
+    wlen = cfg.coded ? w.len : 16;
+    win  = (wlen < 1) ? 1 : wlen;
     if (!(info.nobg || cfg.notpl)) begin
       for (k = 0; k < nb; k++) begin
-        seg  = ((k + win - 1 < nb - 1) ? k + win - 1 : nb - 1) >> (n - 4);
-        cand = c[k] > res.thr[seg];
-        if (k > 0 && c[k] < c[k-1]) cand = 0;
-        if (k < nb - 1 && c[k] <= c[k+1]) cand = 0;
-        if (cfg.coded && k > nb - w.len) cand = 0;
-        if (info.dead && k + win >= info.first_dead) cand = 0;
-        if (!cand || count == 4) continue;
-        if (pend < 0) begin
-          pend = k;
-        end else if (k - pend < cfg.pk_sep) begin
-          if (c[k] > c[pend]) pend = k;
-        end else begin
-          res.lags.push_back(pend);
-          count++;
-          pend = (count < 4) ? k : -1;
-        end
+        seg = ((k + win - 1 < nb - 1) ? k + win - 1 : nb - 1) >> (n - 4);
+        ok  = c[k] > res.thr[seg];
+        if (k > 0 && c[k] < c[k-1]) ok = 0;
+        if (k < nb - 1 && c[k] <= c[k+1]) ok = 0;
+        if (cfg.coded && k > nb - w.len) ok = 0;
+        if (info.dead && k + win >= info.first_dead) ok = 0;
+        if (ok) cand.push_back(k);
       end
-      if (pend >= 0 && count < 4) begin
-        res.lags.push_back(pend);
-        count++;
-      end
+      lm_separate(c, cand, cfg.pk_sep, res.lags);
     end
 
     // records
@@ -811,16 +1045,18 @@ package mdt_lane_model_pkg;
       end
       range = 256 * k + offset;
       num   = 256 * c0 - res.mean;
+      den   = (res.floor_value > res.sigma[seg]) ? res.floor_value : res.sigma[seg];
       if (num <= 0) snr = 0;
-      else if (num >= 256 * res.sigma[seg]) snr = 65535;
-      else snr = (256 * num) / res.sigma[seg];
+      else if (num >= 256 * den) snr = 65535;
+      else snr = (256 * num) / den;
       flags = flags_ch | (is_edge ? (1 << MDT_RFLAG_EDGE) : 0);
-      res.records.push_back(lm_pack_record(
-                            MDT_REC_TYPE_ECHO, chan, i, flags, cfg.frame, snr, range, c0));
+      res.records.push_back(
+          lm_pack_record(MDT_REC_TYPE_ECHO, chan, i, flags, res.gain_exp, cfg.frame, snr, range, c0
+          ));
     end
     if (res.lags.size() == 0)
-      res.records.push_back(lm_pack_record(MDT_REC_TYPE_NONE, chan, 0, flags_ch, cfg.frame, 0, 0, 0
-                            ));
+      res.records.push_back(lm_pack_record(
+                            MDT_REC_TYPE_NONE, chan, 0, flags_ch, 0, cfg.frame, 0, 0, 0));
     return res;
   endfunction
 
@@ -828,21 +1064,30 @@ package mdt_lane_model_pkg;
   // Whole lane for one data job
   // ==========================================================================
   // tpl is the lane's stored template (null before the first template job).
+  // accepted is the channel's accepted count A; below 0 the histogram sum
+  // stands for it.
   function automatic lm_peak_result lm_channel(lm_cfg cfg, longint h[], int early, int chan,
-                                               lm_template tpl);
+                                               lm_template tpl, longint accepted = -1);
     lm_pil_result info;
     lm_vec corr;
     lm_weights w;
+    lm_plan plan;
     longint d[];
     lm_peak_result res;
 
+    if (accepted < 0) begin
+      accepted = 0;
+      foreach (h[k]) accepted += h[k];
+    end
     info = lm_pil(cfg, h, early, chan, 0);
     d = info.c;
+    plan = null;
     if (!cfg.coded) begin
       corr = lm_fir(cfg, d, info.asat);
       w = lm_pulse_weights(cfg);
     end else if (tpl != null) begin
-      corr = lm_coded(cfg, d, info.asat, tpl);
+      plan = lm_data_plan(cfg, lm_data_bound(cfg, accepted, early), tpl);
+      corr = lm_coded(cfg, d, info.asat, tpl, plan);
       w = tpl.weights;
     end else begin
       corr = new(d.size());
@@ -851,8 +1096,10 @@ package mdt_lane_model_pkg;
       w.w1 = 0;
       w.w2 = 0;
       w.len = 0;
+      w.cmax = 0;
     end
-    res = lm_peak(cfg, info, w, corr.re, corr.any_asat(), chan);
+    res = lm_peak(cfg, info, w, corr.re, corr.any_asat(), chan, (plan != null) ? plan.gain : 0);
+    res.plan = plan;
     if (cfg.coded && !cfg.notpl && tpl == null) res.asat_defined = 0;
     return res;
   endfunction

@@ -9,6 +9,7 @@ module tb_lane_model;
   import mdt_lane_model_pkg::*;
 
   localparam int WATCHDOG = 2_000_000;
+  localparam string DV_ROOT = `MDT_DV_ROOT;
 
   // ==========================================================================
   // Clock, watchdog, failure reporting
@@ -469,7 +470,7 @@ module tb_lane_model;
         end
         // signed full scale needs every stage scaled
         if (kind == 1) cfg.sfwd = 11'h7FF;
-        v  = lm_ffw(cfg, x, a, 0);
+        v  = lm_ffw(cfg, x, a, 0, cfg.sfwd);
         sf = lm_pop(cfg.sfwd & ((1 << l) - 1), l);
         dft_real(x, l, 1.0 / $pow(2.0, real'(sf)), ore, oim);
         worst = 0.0;
@@ -493,7 +494,13 @@ module tb_lane_model;
           int si;
           cfg.sinv = 11'h7FF;
           si = lm_pop(cfg.sinv & ((1 << l) - 1), l);
-          w = lm_fiv(cfg, v);
+          // the inverse takes its input with three fraction bits
+          w = v.copy();
+          foreach (w.re[p]) begin
+            w.re[p] = v.re[p] <<< LM_INV_FRAC;
+            w.im[p] = v.im[p] <<< LM_INV_FRAC;
+          end
+          w = lm_fiv(cfg, w, cfg.sinv);
           worst = 0.0;
           for (int i = 0; i < n; i++) begin
             real sr;
@@ -527,8 +534,44 @@ module tb_lane_model;
       x[i] = 65535;
       a[i] = 0;
     end
-    v = lm_ffw(cfg, x, a, 0);
+    v = lm_ffw(cfg, x, a, 0, cfg.sfwd);
     if (!v.any_asat()) fail("unscaled full-scale block did not set asat");
+
+    // the per-job plan of the same block halves just enough
+    begin
+      lm_plan plan;
+      plan = lm_forward_plan(8, 256 * 65535, 65535);
+      v = lm_ffw(cfg, x, a, 0, plan.fwd);
+      $display("FFW plan for a constant full-scale block: mask %03h exponent %0d, asat %0d",
+               plan.fwd, plan.fwd_exp, v.any_asat());
+      if (v.any_asat()) fail("planned full-scale block saturated");
+      if (v.re[0] != lm_round_even(256 * 65535, plan.fwd_exp))
+        fail($sformatf("planned DC bin %0d", v.re[0]));
+    end
+
+    // convergent rounding: ties go to the even neighbour
+    if (lm_round_even(
+            3, 1
+        ) != 2 || lm_round_even(
+            1, 1
+        ) != 0 || lm_round_even(
+            -1, 1
+        ) != 0 || lm_round_even(
+            -3, 1
+        ) != -2 || lm_round_even(
+            5, 1
+        ) != 2 || lm_round_even(
+            49152, 15
+        ) != 2 || lm_round_even(
+            16384, 15
+        ) != 0 || lm_round_even(
+            16385, 15
+        ) != 1 || lm_round_even(
+            -16384, 15
+        ) != 0 || lm_round_even(
+            -49152, 15
+        ) != -2)
+      fail("round half to even");
   endtask
 
   // ==========================================================================
@@ -539,10 +582,10 @@ module tb_lane_model;
     longint t[], d[];
     bit a[];
     lm_template tpl;
+    lm_plan plan;
     lm_vec y;
     real xf[], yf[];
-    real worst_all;
-    bit  below;
+    bit below;
     below = 0;
     t = new[256];
     foreach (t[i]) t[i] = (rnd64() & 1) ? 32767 : -32767;
@@ -551,48 +594,91 @@ module tb_lane_model;
       cfg = make_cfg(size, 1, 0, 400);
       tpl = lm_template_job(cfg, t);
       if (tpl.weights.len != 256) fail($sformatf("template length %0d", tpl.weights.len));
+      if (tpl.tsat) fail($sformatf("template spectrum saturated at N=%0d", cfg.num_bins()));
       worst = 1000.0;
-      for (int draw = 0; draw < 3; draw++) begin
-        int  n;
+      for (int draw = 0; draw < 5; draw++) begin
+        int n;
         real db;
-        n  = cfg.num_bins();
-        d  = new[n];
-        a  = new[n];
+        longint accepted;
+        n = cfg.num_bins();
+        d = new[n];
+        a = new[n];
         xf = new[n];
+        accepted = 0;
         foreach (d[i]) begin
           d[i]  = 16 * rnd_range(0, 4095);
           a[i]  = 0;
           xf[i] = real'(d[i]);
+          accepted += d[i] / 16;
         end
-        y = lm_coded(cfg, d, a, tpl);
-        corr_float(t, xf, $pow(2.0, real'(lm_gain_exp(cfg))), yf);
+        plan = lm_data_plan(cfg, lm_data_bound(cfg, accepted, 0), tpl);
+        y = lm_coded(cfg, d, a, tpl, plan);
+        corr_float(t, xf, $pow(2.0, real'(plan.gain)), yf);
         db = sqnr_db(yf, y.re);
-        $display("SQNR N=%0d draw %0d %.2f dB asat %0d", n, draw, db, y.any_asat());
+        $display("SQNR N=%0d draw %0d %.2f dB, fwd %03h/%03h inv %03h shift %0d gain %0d asat %0d",
+                 n, draw, db, tpl.plan.fwd, plan.fwd, plan.inv, plan.shift, plan.gain,
+                 y.any_asat());
         if (db < worst) worst = db;
         if (y.any_asat()) fail($sformatf("sqnr N=%0d draw %0d saturated", n, draw));
         @(posedge clk);
       end
-      $display("SQNR N=%0d worst of three %.2f dB (target 55 dB)", cfg.num_bins(), worst);
+      $display("SQNR N=%0d worst of five %.2f dB (target 55 dB)", cfg.num_bins(), worst);
       if (worst < 55.0) below = 1;
     end
     if (below) fail("correlation SQNR below 55 dB");
 
+    // the bounds of the plan are worst cases: constant full-scale data
+    // against constant full-scale templates of either sign, and a single
+    // full-scale bin, never saturate
+    for (int size = 0; size < 4; size++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        longint tw[];
+        int n;
+        longint accepted;
+        cfg = make_cfg(size, 1, 0, 4095);
+        n   = cfg.num_bins();
+        tw  = new[256];
+        foreach (tw[i]) tw[i] = (kind == 1) ? -32768 : ((kind == 3 && i > 0) ? 0 : 32767);
+        tpl = lm_template_job(cfg, tw);
+        d = new[n];
+        a = new[n];
+        accepted = 0;
+        foreach (d[i]) begin
+          d[i] = (kind == 2 && i > 0) ? 0 : 65520;
+          a[i] = 0;
+          accepted += d[i] / 16;
+        end
+        plan = lm_data_plan(cfg, lm_data_bound(cfg, accepted, 0), tpl);
+        y = lm_coded(cfg, d, a, tpl, plan);
+        $display(
+            "SQNR worst case N=%0d kind %0d: template fwd %03h, data fwd %03h inv %03h shift %0d gain %0d, asat %0d tsat %0d",
+            n, kind, tpl.plan.fwd, plan.fwd, plan.inv, plan.shift, plan.gain, y.any_asat(),
+            tpl.tsat);
+        if (y.any_asat() || tpl.tsat)
+          fail($sformatf("worst-case input saturates at N=%0d kind %0d", n, kind));
+      end
+      @(posedge clk);
+    end
+
     // a wrong lag orientation must lose the SQNR check
     begin
-      real shifted[];
       longint got[];
+      longint accepted;
       cfg = make_cfg(0, 1, 0, 400);
       tpl = lm_template_job(cfg, t);
-      d   = new[256];
-      a   = new[256];
-      xf  = new[256];
+      d = new[256];
+      a = new[256];
+      xf = new[256];
+      accepted = 0;
       foreach (d[i]) begin
         d[i]  = 16 * rnd_range(0, 4095);
         a[i]  = 0;
         xf[i] = real'(d[i]);
+        accepted += d[i] / 16;
       end
-      y = lm_coded(cfg, d, a, tpl);
-      corr_float(t, xf, $pow(2.0, real'(lm_gain_exp(cfg))), yf);
+      plan = lm_data_plan(cfg, lm_data_bound(cfg, accepted, 0), tpl);
+      y = lm_coded(cfg, d, a, tpl, plan);
+      corr_float(t, xf, $pow(2.0, real'(plan.gain)), yf);
       got = new[256];
       foreach (got[i]) got[i] = y.re[(i+1)%256];
       if (sqnr_db(yf, got) > 55.0) fail("SQNR check accepts a shifted result");
@@ -639,6 +725,204 @@ module tb_lane_model;
       fail($sformatf("%s: no no-echo record", tag));
   endtask
 
+  // Separation chains: spikes of the given heights at the given lags on a
+  // zero background, CODED with a one-sample window and unit gain, so every
+  // spike is a candidate and only the separation rule decides
+  typedef struct {
+    string name;
+    int    sep;
+    int    lags[$];
+    int    heights[$];
+    int    survivors[$];
+  } chain_t;
+
+  chain_t chains[$];
+
+  function automatic string list_text(int values[$]);
+    string text;
+    text = "";
+    foreach (values[i]) text = {text, $sformatf(" %0d", values[i])};
+    return text;
+  endfunction
+
+  function automatic void add_chain(string name, int sep, int lags[$], int heights[$],
+                                    int survivors[$]);
+    chain_t ch;
+    ch.name = name;
+    ch.sep = sep;
+    ch.lags = lags;
+    ch.heights = heights;
+    ch.survivors = survivors;
+    chains.push_back(ch);
+  endfunction
+
+  // Monotone chains: rising keeps the last, falling and equal keep the
+  // first, when the spacing is below SEP; otherwise every maximum stays
+  function automatic void add_monotone(int sep, int count, int spacing, int start, string shape);
+    int lags[$], heights[$], survivors[$];
+    for (int i = 0; i < count; i++) begin
+      lags.push_back(start + i * spacing);
+      if (shape == "rising") heights.push_back(100 + 10 * i);
+      else if (shape == "falling") heights.push_back(200 - 10 * i);
+      else heights.push_back(150);
+    end
+    if (spacing >= sep) survivors = lags;
+    else if (shape == "rising") survivors.push_back(lags[count-1]);
+    else survivors.push_back(lags[0]);
+    while (survivors.size() > 4) void'(survivors.pop_back());
+    add_chain($sformatf("%s n%0d sep%0d d%0d at%0d", shape, count, sep, spacing, start), sep, lags,
+              heights, survivors);
+  endfunction
+
+  function automatic void build_chains();
+    int starts[3];
+    chains.delete();
+    starts = '{40, 0, -1};
+    foreach (starts[p]) begin
+      for (int count = 2; count <= 6; count++) begin
+        int seps[3];
+        seps = '{3, 4, 9};
+        foreach (seps[q]) begin
+          for (int spacing = seps[q] - 1; spacing <= seps[q] + 1; spacing++) begin
+            int start;
+            start = (starts[p] >= 0) ? starts[p] : 255 - (count - 1) * spacing;
+            add_monotone(seps[q], count, spacing, start, "rising");
+            add_monotone(seps[q], count, spacing, start, "falling");
+            add_monotone(seps[q], count, spacing, start, "equal");
+          end
+        end
+      end
+    end
+    add_chain("sep1 d2", 1, '{20, 22, 24}, '{50, 60, 50}, '{20, 22, 24});
+    add_chain("example 10 13 16", 4, '{10, 13, 16}, '{9, 8, 7}, '{10});
+    add_chain("valley", 4, '{10, 13, 16}, '{9, 5, 8}, '{10, 16});
+    add_chain("hill", 4, '{10, 13, 16}, '{5, 9, 5}, '{13});
+    add_chain("removed still removes", 4, '{10, 13, 16, 19}, '{9, 8, 7, 6}, '{10});
+    add_chain("wide separation", 63, '{10, 72, 134}, '{5, 9, 7}, '{72});
+    add_chain("five apart", 4, '{10, 20, 30, 40, 50}, '{5, 6, 7, 8, 9}, '{10, 20, 30, 40});
+  endfunction
+
+  task automatic run_chain(chain_t ch, ref longint got_lags[$], output string seen);
+    lm_cfg cfg;
+    lm_pil_result info;
+    lm_weights w;
+    lm_peak_result res;
+    longint c[];
+    cfg = make_cfg(0, 1, 0, 400);
+    cfg.pk_k = 0;
+    cfg.pk_min = 0;
+    cfg.pk_sep = ch.sep;
+    w = new();
+    w.w1 = 1;
+    w.w2 = 1;
+    w.len = 1;
+    w.cmax = 1;
+    info = flat_info(0, 400);
+    c = new[256];
+    foreach (c[k]) c[k] = 0;
+    foreach (ch.lags[i]) c[ch.lags[i]] = ch.heights[i];
+    res = lm_peak(cfg, info, w, c, 0, 0, 0);
+    got_lags.delete();
+    seen = "";
+    foreach (res.lags[i]) begin
+      got_lags.push_back(res.lags[i]);
+      seen = {seen, $sformatf(" %0d", res.lags[i])};
+    end
+  endtask
+
+  // The float model's detection on the same chains, through a small driver
+  // that adapts to the parameters of its detection function
+  task automatic chains_against_float();
+    int fd, rc, compared, disagreed;
+    string line, cmd;
+    fd = $fopen("chains.txt", "w");
+    if (fd == 0) fail("cannot write chains.txt");
+    foreach (chains[i]) begin
+      longint c[256];
+      foreach (c[k]) c[k] = 0;
+      foreach (chains[i].lags[j]) c[chains[i].lags[j]] = chains[i].heights[j];
+      $fwrite(fd, "%0d %0d", i, chains[i].sep);
+      foreach (c[k]) $fwrite(fd, " %0d", c[k]);
+      $fwrite(fd, "\n");
+    end
+    $fclose(fd);
+    fd = $fopen("chains.py", "w");
+    $fwrite(fd, "import inspect, sys\nimport numpy as np\n");
+    $fwrite(fd, "sys.path.insert(0, '%s/dv/model')\nimport mdt_float_model as fm\n", DV_ROOT);
+    $fwrite(fd, "params = inspect.signature(fm.detections).parameters\n");
+    $fwrite(fd, "out = open('chains_float.txt', 'w')\n");
+    $fwrite(fd, "for line in open('chains.txt'):\n");
+    $fwrite(fd, "    w = line.split()\n");
+    $fwrite(fd, "    name, sep = w[0], int(w[1])\n");
+    $fwrite(fd, "    y = np.array([float(v) for v in w[2:]])\n");
+    $fwrite(fd, "    n = len(y)\n");
+    $fwrite(fd, "    cfg = {'mode': 1, 'pkk': 0, 'pksep': sep, 'pkmin': 0, 'shots': 400,\n");
+    $fwrite(fd, "           'bins': n, 'fshift': 0, 'sfwd': 0, 'sinv': 0, 'xshift': 0,\n");
+    $fwrite(fd, "           'coef': [0] * 16}\n");
+    $fwrite(fd, "    values = {'cfg': cfg, 'y': y, 'gain': 1.0, 'w1': 1.0, 'w2': 1.0,\n");
+    $fwrite(fd, "              'width': 1, 'bg': 0.0, 'armed': np.full(n, 400.0),\n");
+    $fwrite(fd, "              'dead_from': None, 'cmax': 1.0, 'c_max': 1.0}\n");
+    $fwrite(fd, "    args = {}\n");
+    $fwrite(fd, "    for p in params.values():\n");
+    $fwrite(fd, "        if p.name in values:\n");
+    $fwrite(fd, "            args[p.name] = values[p.name]\n");
+    $fwrite(fd, "        elif p.default is inspect.Parameter.empty:\n");
+    $fwrite(fd, "            print('FLOAT DRIVER: unknown parameter ' + p.name)\n");
+    $fwrite(fd, "            sys.exit(2)\n");
+    $fwrite(fd, "    found = fm.detections(**args)\n");
+    $fwrite(fd, "    lags = [int(round(r[0])) for r in found]\n");
+    $fwrite(fd, "    out.write(name + ' ' + ' '.join(str(k) for k in lags) + ' END\\n')\n");
+    $fwrite(fd, "out.close()\n");
+    $fclose(fd);
+    rc = $system("python3 chains.py");
+    if (rc != 0) fail($sformatf("float model chain driver failed (exit %0d)", rc));
+    fd = $fopen("chains_float.txt", "r");
+    if (fd == 0) fail("no float chain results");
+    compared  = 0;
+    disagreed = 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      int idx, pos, value;
+      string word, model_text, float_text;
+      longint got[$];
+      int float_lags[$], model_lags[$];
+      if ($sscanf(line, "%d", idx) != 1 || idx < 0 || idx >= chains.size())
+        fail($sformatf("unparsed float chain line '%s'", line));
+      // words after the index up to END
+      pos = 0;
+      while (pos < line.len() && line[pos] != " ") pos++;
+      float_text = "";
+      forever begin
+        int first;
+        while (pos < line.len() && line[pos] == " ") pos++;
+        first = pos;
+        while (pos < line.len() && line[pos] != " " && line[pos] != "\n") pos++;
+        if (pos == first) fail($sformatf("float chain line without END '%s'", line));
+        word = line.substr(first, pos - 1);
+        if (word == "END") break;
+        if ($sscanf(word, "%d", value) != 1) fail($sformatf("unparsed float lag '%s'", word));
+        float_lags.push_back(value);
+        float_text = {float_text, " ", word};
+      end
+      run_chain(chains[idx], got, model_text);
+      // the float model reports no edge echo, so edges are left out of both
+      foreach (got[i]) if (got[i] != 0 && got[i] != 255) model_lags.push_back(int'(got[i]));
+      compared++;
+      if (model_lags != float_lags) begin
+        disagreed++;
+        $display("FLOAT CHAIN DISAGREES %s: spikes at%s heights%s sep %0d, model%s, float%s",
+                 chains[idx].name, list_text(chains[idx].lags), list_text(chains[idx].heights),
+                 chains[idx].sep, model_text, float_text);
+      end
+    end
+    $fclose(fd);
+    $display("CHAINS against the float model: %0d compared, %0d disagree", compared, disagreed);
+    if (compared != chains.size())
+      fail($sformatf("float model answered %0d of %0d chains", compared, chains.size()));
+    if (disagreed != 0) fail($sformatf("float model disagrees on %0d chains", disagreed));
+  endtask
+
   task automatic case_peak_rules();
     lm_cfg cfg;
     lm_pil_result info;
@@ -651,6 +935,7 @@ module tb_lane_model;
     cfg.fshift = 0;
     cfg.pk_sep = 4;
     cfg.pk_k = 0;
+    cfg.pk_min = 0;
     cfg.frame = 16'hBEEF;
     foreach (cfg.coef[j]) cfg.coef[j] = 0;
     cfg.coef[0] = 1;
@@ -675,7 +960,7 @@ module tb_lane_model;
     if (rec_field(res.records[0], 32, 16) != 16'hBEEF || rec_field(res.records[0], 4, 4) != 3)
       fail("frame or channel field");
     if (rec_field(res.records[1], 96, 18) != 90) fail("amplitude field");
-    if (res.records[3][127:114] != 0 || res.records[3][95:83] != 0 || res.records[3][31:20] != 0
+    if (res.records[3][127:114] != 0 || res.records[3][95:83] != 0 || res.records[3][31:28] != 0
         || res.records[3][11:10] != 0)
       fail("unused record bits set");
 
@@ -701,38 +986,93 @@ module tb_lane_model;
       fail("edge flags");
     if (rec_field(res.records[1], 64, 19) != 246 * 256) fail("edge echo interpolated");
 
-    // dead-bin window: k + 16 >= first_dead is dropped
+    // dead-bin window: k + 16 >= first_dead is dropped and removes nothing
     foreach (c[k]) c[k] = 0;
     c[100] = 80;
-    c[104] = 80;
+    c[103] = 95;
     info.dead = 1;
-    info.first_dead = 120;
+    info.first_dead = 119;
     res = lm_peak(cfg, info, w, c, 0, 0);
     lags = '{100};
     expect_lags(res, lags, "dead window");
-    info.dead = 0;
+    info.dead  = 0;
 
-    // CODED lag limit N - L
+    // gain field: -CFG_FIR_SHIFT in PULSE echo records, 0 in no-echo records
+    cfg.fshift = 3;
+    foreach (c[k]) c[k] = 0;
+    c[30] = 40;
+    res   = lm_peak(cfg, info, w, c, 0, 0, 77);
+    if (rec_field(res.records[0], 20, 8) != 8'hFD || res.gain_exp != -3)
+      fail($sformatf("PULSE gain field %02h", rec_field(res.records[0], 20, 8)));
+    foreach (c[k]) c[k] = 0;
+    res = lm_peak(cfg, info, w, c, 0, 0, 77);
+    if (rec_field(res.records[0], 0, 4) != 2 || rec_field(res.records[0], 20, 8) != 0)
+      fail("no-echo record gain field");
+    cfg.fshift = 0;
+
+    // detection floor: photons on a zero background with unit gain, 16
+    // sample units a photon; PK_MIN = 3 keeps out 1 to 3 photons
+    begin
+      lm_pil_result dark;
+      dark = flat_info(0, 400);
+      foreach (c[k]) c[k] = 0;
+      c[20] = 16;
+      c[40] = 32;
+      c[60] = 48;
+      c[80] = 64;
+      cfg.pk_min = 3;
+      res = lm_peak(cfg, dark, w, c, 0, 0);
+      lags = '{80};
+      expect_lags(res, lags, "floor");
+      if (res.floor_value != 3 * 4096 || res.thr[0] != 48)
+        fail($sformatf("floor %0d threshold %0d", res.floor_value, res.thr[0]));
+      // SNR against the floor: 256 * 64 * 256 / 12,288
+      if (rec_field(res.records[0], 48, 16) != 341)
+        fail($sformatf("SNR over the floor %0d, expected 341", rec_field(res.records[0], 48, 16)));
+      cfg.pk_min = 0;
+      res = lm_peak(cfg, dark, w, c, 0, 0);
+      lags = '{20, 40, 60, 80};
+      expect_lags(res, lags, "floor off");
+      if (rec_field(res.records[0], 48, 16) != 65535) fail("SNR with a zero denominator");
+      // the floor follows the gain: fshift 4 makes a photon one unit
+      cfg.pk_min = 3;
+      cfg.fshift = 4;
+      foreach (c[k]) c[k] = 0;
+      c[20] = 3;
+      c[40] = 4;
+      res   = lm_peak(cfg, dark, w, c, 0, 0);
+      lags  = '{40};
+      expect_lags(res, lags, "floor with gain");
+      // a negative threshold stays when the floor is off
+      cfg.pk_min = 0;
+      w.w1 = -4;
+      res = lm_peak(cfg, info, w, c, 0, 0);
+      if (res.thr[0] >= 0) fail($sformatf("negative threshold %0d lost", res.thr[0]));
+      w = lm_pulse_weights(cfg);
+      cfg.fshift = 0;
+    end
+
+    // CODED lag limit N - L, channel gain from the plan
     cfg.coded = 1;
-    cfg.sfwd = 0;
-    cfg.sinv = 0;
-    cfg.xshift = 8;  // gain 2^0
     w = new();
     w.w1 = 1;
     w.w2 = 1;
     w.len = 56;
+    w.cmax = 1;
     foreach (c[k]) c[k] = 0;
     c[199] = 90;
     c[200] = 100;
     c[203] = 40;
     c[210] = 300;
-    res = lm_peak(cfg, info, w, c, 0, 0);
+    res = lm_peak(cfg, info, w, c, 0, 0, 0);
     lags = '{200};
     expect_lags(res, lags, "coded lag limit");
+    res = lm_peak(cfg, info, w, c, 0, 0, -5);
+    if (rec_field(res.records[0], 20, 8) != 8'hFB) fail("CODED gain field");
 
     // NOTPL and NOBG channels give one no-echo record with their flags
     cfg.notpl = 1;
-    res = lm_peak(cfg, info, w, c, 1, 9);
+    res = lm_peak(cfg, info, w, c, 1, 9, 0);
     lags = {};
     expect_lags(res, lags, "notpl");
     // ASAT is 0 in a frame without a template, even with saturated input
@@ -740,10 +1080,11 @@ module tb_lane_model;
     cfg.notpl = 0;
     info.nobg = 1;
     info.bg = 0;
-    res = lm_peak(cfg, info, w, c, 0, 9);
+    res = lm_peak(cfg, info, w, c, 0, 9, 0);
     expect_lags(res, lags, "nobg");
     if (rec_field(res.records[0], 12, 8) != 8'h24) fail("nobg flags");
-    if (res.records[0][127:48] != 0) fail("no-echo record carries data");
+    if (res.records[0][127:48] != 0 || res.records[0][27:20] != 0)
+      fail("no-echo record carries data");
 
     // threshold: 16 (bg W1 + K/16 sqrt(bg W2 S / D_s)) against float, gain 1
     info = flat_info(12345, 400);
@@ -752,7 +1093,7 @@ module tb_lane_model;
     for (int scale = 0; scale < 2; scale++) begin
       w.w1 = scale ? 20 : 50;
       w.w2 = scale ? 10000 : 4375;
-      res  = lm_peak(cfg, info, w, c, 0, 0);
+      res  = lm_peak(cfg, info, w, c, 0, 0, 0);
       foreach (res.thr[s]) begin
         real tf, mf, sf;
         mf = 16.0 * real'(12345) / 256.0 * real'(w.w1);
@@ -762,85 +1103,205 @@ module tb_lane_model;
           fail($sformatf("threshold segment %0d: %0d vs float %.2f", s, res.thr[s], tf));
       end
     end
+
+    // separation chains: hand-derived survivors, then the float model
+    build_chains();
+    foreach (chains[i]) begin
+      longint got[$];
+      string seen;
+      bit same;
+      run_chain(chains[i], got, seen);
+      same = (got.size() == chains[i].survivors.size());
+      foreach (got[j]) if (same && got[j] != chains[i].survivors[j]) same = 0;
+      if (!same)
+        fail($sformatf("chain %s: model%s, expected %p", chains[i].name, seen, chains[i].survivors
+             ));
+    end
+    $display("CHAINS %0d separation chains match their hand-derived survivors", chains.size());
+    chains_against_float();
   endtask
 
   // ==========================================================================
-  // Case peak_float: whole lane, ranges against float64 parabolic vertices
+  // Case peak_float: whole lane, ranges against float64 detections
   // ==========================================================================
   int range_checked = 0;
   int range_missed = 0;
 
-  task automatic compare_ranges(lm_cfg cfg, lm_peak_result res, real yf[], real thr_sigma[],
-                                real mean_f, int win, string tag);
-    int n;
-    n = yf.size();
-    foreach (res.lags[i]) begin
-      int k, seg, got;
-      real a, b, c0, v, vertex, snr_f;
-      bit is_edge;
-      k = res.lags[i];
-      is_edge = (k == 0) || (k == n - 1) || (!cfg.coded && k > n - 16);
-      seg = ((k + win - 1 < n - 1) ? k + win - 1 : n - 1) >> (cfg.log2n() - 4);
-      c0 = yf[k];
-      snr_f = (c0 - mean_f) / thr_sigma[seg];
-      if (snr_f < 10.0 || is_edge) continue;
-      a = yf[k-1];
-      b = yf[k+1];
-      v = a - 2.0 * c0 + b;
-      vertex = real'(k) + ((v == 0.0) ? 0.0 : (a - b) / (2.0 * v));
-      got = rec_field(res.records[i], 64, 19);
-      range_checked++;
-      if (abs_real(real'(got) / 256.0 - vertex) > 1.0 / 16.0) begin
-        range_missed++;
-        $display("RANGE MISS %s lag %0d: model %.4f float %.4f snr %.1f", tag, k,
-                 real'(got) / 256.0, vertex, snr_f);
-        $display("  float %.2f %.2f %.2f model amp %0d", a, c0, b, rec_field(res.records[i], 96, 18
-                 ));
+  // Float64 chain of one channel: corrected values, filter, background,
+  // thresholds with the floor, separation, SNR. Every float detection at
+  // peak SNR 10 or more that is no edge needs a model echo within 1/16 bin.
+  task automatic float_compare(lm_cfg cfg, longint h[], int early, longint t[], lm_peak_result res,
+                               lm_pil_result info, string tag, output real chain_sqnr);
+    int n, l, seglen, win, wlen;
+    real cf[], yf[], sums[$], gain, b, mean_f, sigma_f[16], floor_f, w1, w2, cmax;
+    int cand[$], kept[$];
+    longint model_corr[];
+    lm_weights w;
+    lm_vec chain;
+    n = cfg.num_bins();
+    l = cfg.log2n();
+    seglen = n / 16;
+    gain = $pow(2.0, real'(res.gain_exp));
+
+    // corrected histogram in U12.4 units
+    cf = new[n];
+    begin
+      real d;
+      d = real'(cfg.shots - early);
+      foreach (cf[k]) begin
+        if (!cfg.first_photon) cf[k] = 16.0 * real'(h[k]);
+        else if (info.clamp && k >= info.clamp_bin) cf[k] = (k == info.clamp_bin) ? 65535.0 : 0.0;
+        else if (info.dead && k >= info.first_dead) cf[k] = 0.0;
+        else begin
+          cf[k] = 16.0 * real'(cfg.shots) * $ln(d / (d - real'(h[k])));
+          if (cf[k] > 65535.0) cf[k] = 65535.0;
+          d = d - real'(h[k]);
+        end
       end
+    end
+
+    // filter, weights and gain
+    yf = new[n];
+    if (cfg.coded) begin
+      real tf[];
+      tf = new[n];
+      foreach (tf[i]) tf[i] = (i < t.size()) ? real'(t[i]) : 0.0;
+      foreach (yf[k]) begin
+        yf[k] = 0.0;
+        foreach (t[i]) if (t[i] != 0) yf[k] += tf[i] * cf[(i+k)%n];
+        yf[k] = yf[k] * gain;
+      end
+      w = lm_template_weights(t);
+    end else begin
+      foreach (yf[k]) begin
+        yf[k] = 0.0;
+        for (int j = 0; j < 16; j++) if (k + j < n) yf[k] += real'(cfg.coef[j]) * cf[k+j];
+        yf[k] = yf[k] * gain;
+      end
+      w = lm_pulse_weights(cfg);
+    end
+    w1   = real'(w.w1);
+    w2   = real'(w.w2);
+    cmax = real'(w.cmax);
+    wlen = cfg.coded ? w.len : 16;
+    win  = (wlen < 1) ? 1 : wlen;
+
+    // background in counts a bin: lower median of the clean segment sums
+    for (int s = 0; s < 16; s++) begin
+      real sum;
+      bit  usable;
+      sum = 0.0;
+      usable = 1;
+      for (int k = s * seglen; k < (s + 1) * seglen; k++) begin
+        sum += cf[k];
+        if ((info.dead && k >= info.first_dead) || (info.clamp && k == info.clamp_bin)) usable = 0;
+      end
+      if (usable) sums.push_back(sum);
+    end
+    if (sums.size() == 0) begin
+      chain_sqnr = 0.0;
+      return;
+    end
+    sums.sort();
+    b = sums[(sums.size()-1)/2] / real'(seglen) / 16.0;
+    mean_f = 16.0 * gain * b * w1;
+    floor_f = 16.0 * gain * real'(cfg.pk_min) * cmax;
+    foreach (sigma_f[s])
+      sigma_f[s] = (info.dseg[s] > 0) ?
+          16.0 * gain * $sqrt(b * w2 * real'(cfg.shots) / real'(info.dseg[s])) : 1.0e30;
+
+    // candidates, separation, first four
+    for (int k = 0; k < n; k++) begin
+      int  seg;
+      real thr;
+      seg = ((k + win - 1 < n - 1) ? k + win - 1 : n - 1) >> (l - 4);
+      thr = mean_f + real'(cfg.pk_k) / 16.0 * sigma_f[seg];
+      if (cfg.pk_min > 0 && floor_f > thr) thr = floor_f;
+      if (!(yf[k] > thr)) continue;
+      if (k > 0 && yf[k] < yf[k-1]) continue;
+      if (k < n - 1 && yf[k] <= yf[k+1]) continue;
+      if (cfg.coded && k > n - wlen) continue;
+      if (info.dead && k + win >= info.first_dead) continue;
+      cand.push_back(k);
+    end
+    foreach (cand[i]) begin
+      bit removed;
+      removed = 0;
+      foreach (cand[j]) begin
+        int gap;
+        gap = (cand[j] > cand[i]) ? cand[j] - cand[i] : cand[i] - cand[j];
+        if (i == j || gap >= cfg.pk_sep) continue;
+        if (yf[cand[j]] > yf[cand[i]] || (yf[cand[j]] == yf[cand[i]] && cand[j] < cand[i]))
+          removed = 1;
+      end
+      if (!removed && kept.size() < 4) kept.push_back(cand[i]);
+    end
+
+    foreach (kept[i]) begin
+      int k, seg;
+      real a, c0, bb, v, vertex, snr_f, den, best;
+      bit is_edge;
+      k = kept[i];
+      is_edge = (k == 0) || (k == n - 1) || (!cfg.coded && k > n - 16);
+      if (is_edge) continue;
+      seg = ((k + win - 1 < n - 1) ? k + win - 1 : n - 1) >> (l - 4);
+      den = (floor_f > sigma_f[seg]) ? floor_f : sigma_f[seg];
+      c0 = yf[k];
+      snr_f = (den == 0.0) ? 1.0e30 : (c0 - mean_f) / den;
+      if (snr_f < 10.0) continue;
+      a = yf[k-1];
+      bb = yf[k+1];
+      v = a - 2.0 * c0 + bb;
+      vertex = real'(k) + ((v == 0.0) ? 0.0 : 0.5 * (a - bb) / v);
+      best = 1.0e30;
+      foreach (res.lags[j]) begin
+        real got;
+        got = real'(rec_field(res.records[j], 64, 19)) / 256.0;
+        if (abs_real(got - vertex) < best) best = abs_real(got - vertex);
+      end
+      range_checked++;
+      if (best > 1.0 / 16.0) begin
+        range_missed++;
+        $display("RANGE MISS %s: float range %.4f (SNR %.1f), model echoes at %p, off %.4f", tag,
+                 vertex, snr_f, res.lags, best);
+      end
+    end
+
+    // correlation SQNR of the model chain against float64
+    model_corr = info.c;
+    if (cfg.coded) chain = lm_coded(cfg, model_corr, info.asat, lm_template_job(cfg, t), res.plan);
+    else chain = lm_fir(cfg, model_corr, info.asat);
+    begin
+      real yf_model[];
+      yf_model = new[n];
+      // the float filter of the model's own corrected values isolates the
+      // transform arithmetic from the pile-up table error
+      foreach (yf_model[k]) begin
+        yf_model[k] = 0.0;
+        if (cfg.coded) begin
+          foreach (t[i]) if (t[i] != 0) yf_model[k] += real'(t[i]) * real'(model_corr[(i+k)%n]);
+        end else begin
+          for (int j = 0; j < 16; j++)
+          if (k + j < n) yf_model[k] += real'(cfg.coef[j]) * real'(model_corr[k+j]);
+        end
+        yf_model[k] = yf_model[k] * gain;
+      end
+      chain_sqnr = sqnr_db(yf_model, chain.re);
     end
   endtask
 
-  // Largest path gain without saturation, as firmware would tune it: PULSE
-  // takes the smallest FIR shift, CODED the fewest forward halvings and then
-  // the smallest product shift.
-  function automatic lm_template tune_gain(lm_cfg cfg, longint h[], int early, longint t[]);
-    lm_template tpl;
+  // Largest PULSE gain without saturation, as firmware would tune the FIR
+  // shift; CODED frames are scaled per job
+  function automatic void tune_fir_shift(lm_cfg cfg, longint h[], int early);
     lm_peak_result res;
-    int fwd_masks[5];
-    fwd_masks = '{11'h07F, 11'h0FF, 11'h1FF, 11'h5FF, 11'h7FF};
-    if (!cfg.coded) begin
-      for (int shift = 0; shift < 32; shift++) begin
-        cfg.fshift = shift;
-        res = lm_channel(cfg, h, early, 0, null);
-        if (!res.asat) return null;
-      end
-      return null;
+    for (int shift = 0; shift < 32; shift++) begin
+      cfg.fshift = shift;
+      res = lm_channel(cfg, h, early, 0, null);
+      if (!res.asat) return;
     end
-    cfg.sinv = 11'h180;
-    foreach (fwd_masks[i]) begin
-      cfg.sfwd = fwd_masks[i];
-      tpl = lm_template_job(cfg, t);
-      if (tpl.tsat) continue;
-      for (int shift = 0; shift < 32; shift++) begin
-        cfg.xshift = shift;
-        res = lm_channel(cfg, h, early, 0, tpl);
-        if (!res.asat) return tpl;
-      end
-    end
-    return tpl;
   endfunction
 
-  task automatic case_peak_float(bit coded);
-    lm_cfg cfg;
-    longint h[], t[];
-    real rate[], cf[], yf[], sigma_f[];
-    lm_peak_result res;
-    lm_pil_result info;
-    lm_template tpl;
-    lm_weights w;
-    int early;
-
-    // coded template: seven Gaussian pulses at random chip positions
+  function automatic void coded_template(ref longint t[]);
     t = new[256];
     foreach (t[i]) t[i] = 0;
     for (int p = 0; p < 7; p++) begin
@@ -849,15 +1310,40 @@ module tb_lane_model;
       for (int i = at - 4; i <= at + 4; i++)
       t[i] = lm_sat(t[i] + longint'(20000.0 * $exp(-real'((i - at) * (i - at)) / 3.0)), 16);
     end
+  endfunction
 
+  function automatic void draw_hist(lm_cfg cfg, real rate[], ref longint h[], output int early);
+    if (cfg.first_photon) begin
+      first_photon_hist(rate, cfg.shots, 0.0, h, early);
+    end else begin
+      h = new[rate.size()];
+      early = 0;
+      foreach (h[k]) begin
+        h[k] = rnd_poisson(rate[k] * real'(cfg.shots));
+        if (h[k] > 4095) h[k] = 4095;
+      end
+    end
+  endfunction
+
+  task automatic case_peak_float(bit coded);
+    lm_cfg cfg;
+    longint h[], t[];
+    real rate[];
+    lm_peak_result res;
+    lm_pil_result info;
+    lm_template tpl;
+    int early;
+    real worst_sqnr;
+
+    coded_template(t);
+    worst_sqnr = 1000.0;
     for (int trial = 0; trial < 48; trial++) begin
-      int n, l;
-      real gain, bgf;
-      bit first;
+      int  n;
+      real db;
+      bit  first;
       first = trial % 2;
       cfg = make_cfg((trial / 2) % 4, coded, first, first ? 2000 : 400);
       n = cfg.num_bins();
-      l = cfg.log2n();
       cfg.pk_k = 8'h50;
       cfg.pk_sep = 6;
       foreach (cfg.coef[j])
@@ -878,74 +1364,103 @@ module tb_lane_model;
           rate[k] += amp * $exp(-real'((2 * (k - at) - 1) * (2 * (k - at) - 1)) / 24.0);
         end
       end
-      if (first) begin
-        first_photon_hist(rate, cfg.shots, 0.0, h, early);
-      end else begin
-        h = new[n];
-        early = 0;
-        foreach (h[k]) begin
-          h[k] = rnd_poisson(rate[k] * 400.0);
-          if (h[k] > 4095) h[k] = 4095;
-        end
-      end
+      draw_hist(cfg, rate, h, early);
 
-      tpl  = tune_gain(cfg, h, early, t);
+      tpl = null;
+      if (coded) tpl = lm_template_job(cfg, t);
+      else tune_fir_shift(cfg, h, early);
       res  = lm_channel(cfg, h, early, trial % 16, tpl);
       info = lm_pil(cfg, h, early);
-
-      // float chain: corrected histogram, filter, gain
-      cf   = new[n];
-      begin
-        real d;
-        d = real'(cfg.shots - early);
-        foreach (cf[k]) begin
-          if (!first) cf[k] = 16.0 * real'(h[k]);
-          else if (d - real'(h[k]) <= 0.0) cf[k] = 0.0;
-          else begin
-            cf[k] = 16.0 * real'(cfg.shots) * $ln(d / (d - real'(h[k])));
-            d = d - real'(h[k]);
-          end
-        end
-      end
-      if (coded) begin
-        corr_float(t, cf, $pow(2.0, real'(lm_gain_exp(cfg))), yf);
-        w = tpl.weights;
-      end else begin
-        yf = new[n];
-        foreach (yf[k]) begin
-          yf[k] = 0.0;
-          for (int j = 0; j < 16; j++) if (k + j < n) yf[k] += real'(cfg.coef[j]) * cf[k+j];
-          yf[k] = yf[k] / $pow(2.0, real'(cfg.fshift));
-        end
-        w = lm_pulse_weights(cfg);
-      end
-      gain = $pow(2.0, real'(lm_gain_exp(cfg)));
-      bgf = real'(info.bg) / 256.0;
-      sigma_f = new[16];
-      foreach (sigma_f[s])
-      sigma_f[s] = gain * $sqrt(
-          bgf * real'(w.w2) * real'(cfg.shots) / real'((info.dseg[s] > 0) ? info.dseg[s] : 1));
-      $display("PEAK trial %0d N=%0d %s %s: %0d echoes, fshift %0d sfwd %03h xshift %0d", trial, n,
-               coded ? "CODED" : "PULSE", first ? "FIRST" : "MULTI", res.lags.size(), cfg.fshift,
-               cfg.sfwd, cfg.xshift);
-      begin
-        lm_vec chain;
-        longint d[];
-        d = info.c;
-        chain = coded ? lm_coded(cfg, d, info.asat, tpl) : lm_fir(cfg, d, info.asat);
-        $display("PEAK trial %0d chain SQNR %.1f dB, asat %0d", trial, sqnr_db(yf, chain.re),
-                 res.asat);
-      end
+      float_compare(cfg, h, early, t, res, info, $sformatf("trial %0d", trial), db);
+      if (db < worst_sqnr) worst_sqnr = db;
+      $display("PEAK trial %0d N=%0d %s %s: %0d echoes, gain %0d, chain SQNR %.1f dB, asat %0d",
+               trial, n, coded ? "CODED" : "PULSE", first ? "FIRST" : "MULTI", res.lags.size(),
+               res.gain_exp, db, res.asat);
       if (res.asat) fail($sformatf("trial %0d saturated", trial));
-      compare_ranges(cfg, res, yf, sigma_f, gain * bgf * real'(w.w1), coded ? w.len : 16, $sformatf(
-                     "trial %0d", trial));
       @(posedge clk);
     end
-    $display("RANGE checked %0d missed %0d (%.2f %%)", range_checked, range_missed,
-             (range_checked == 0) ? 0.0 : 100.0 * real'(range_missed) / real'(range_checked));
+    $display("RANGE checked %0d missed %0d (%.2f %%), worst chain SQNR %.1f dB", range_checked,
+             range_missed,
+             (range_checked == 0) ? 0.0 : 100.0 * real'(range_missed) / real'(range_checked),
+             worst_sqnr);
     if (range_checked < 50) fail($sformatf("only %0d detections at SNR 10 or more", range_checked));
     if (real'(range_missed) > 0.01 * real'(range_checked))
       fail($sformatf("%0d of %0d ranges off by more than 1/16 bin", range_missed, range_checked));
+  endtask
+
+  // ==========================================================================
+  // Case lowcount: CODED, 2,048 bins, 400 shots, ambient 0.01 photons a bin
+  // and shot, one 50-photon echo, both acquisition modes, AUTO set
+  // ==========================================================================
+  task automatic case_lowcount();
+    longint seven[], single[];
+    coded_template(seven);
+    // a code of one chip: the laser pulse alone
+    single = new[256];
+    foreach (single[i]) single[i] = 0;
+    for (int i = 0; i <= 8; i++)
+      single[i] = longint'(20000.0 * $exp(-real'((i - 4) * (i - 4)) / 3.0));
+    for (int code = 0; code < 2; code++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        real worst, sum_db;
+        int checked_before, missed_before, found;
+        longint t[];
+        string name;
+        t = code ? single : seven;
+        name = $sformatf(
+            "%s %s",
+            mode ? "FIRST_PHOTON" : "MULTI_EVENT",
+            code ? "one-chip code" : "seven-pulse code"
+        );
+        worst = 1000.0;
+        sum_db = 0.0;
+        found = 0;
+        checked_before = range_checked;
+        missed_before = range_missed;
+        for (int trial = 0; trial < 12; trial++) begin
+          lm_cfg cfg;
+          lm_template tpl;
+          lm_peak_result res;
+          lm_pil_result info;
+          longint h[];
+          real rate[], shape_sum, db;
+          int early, at, n;
+          cfg = make_cfg(3, 1, mode, 400);
+          n = cfg.num_bins();
+          rate = new[n];
+          foreach (rate[k]) rate[k] = 0.01;
+          // FIRST_PHOTON shots are used up within a few hundred bins
+          at = mode ? int'(rnd_range(20, 120)) : int'(rnd_range(20, 1700));
+          shape_sum = 0.0;
+          foreach (t[i]) shape_sum += real'(t[i]);
+          foreach (t[i]) rate[at+i] += 50.0 / real'(cfg.shots) * real'(t[i]) / shape_sum;
+          draw_hist(cfg, rate, h, early);
+          tpl  = lm_template_job(cfg, t);
+          res  = lm_channel(cfg, h, early, 0, tpl);
+          info = lm_pil(cfg, h, early);
+          float_compare(cfg, h, early, t, res, info, $sformatf("lowcount %s trial %0d", name, trial
+                        ), db);
+          foreach (res.lags[i]) if (res.lags[i] >= at - 2 && res.lags[i] <= at + 2) found++;
+          $display(
+              "LOWCOUNT %s trial %0d: echo at %0d, echoes %p, fwd %03h inv %03h shift %0d gain %0d, SQNR %.1f dB",
+              name, trial, at, res.lags, res.plan.fwd, res.plan.inv, res.plan.shift, res.gain_exp,
+              db);
+          if (res.asat) fail($sformatf("lowcount trial %0d saturated", trial));
+          if (tpl.tsat) fail("lowcount template spectrum saturated");
+          if (db < worst) worst = db;
+          sum_db += db;
+          @(posedge clk);
+        end
+        $display(
+            "LOWCOUNT %s: SQNR worst %.1f dB, mean %.1f dB; echo found in %0d of 12; ranges checked %0d missed %0d",
+            name, worst, sum_db / 12.0, found, range_checked - checked_before,
+            range_missed - missed_before);
+      end
+    end
+    if (range_checked == 0) fail("no low-count detection at SNR 10 or more");
+    if (real'(range_missed) > 0.01 * real'(range_checked))
+      fail($sformatf(
+           "%0d of %0d low-count ranges off by more than 1/16 bin", range_missed, range_checked));
   endtask
 
   // ==========================================================================
@@ -960,7 +1475,9 @@ module tb_lane_model;
     a.xshift = 17;
     a.fshift = 30;
     a.pk_k = 8'hC3;
-    a.pk_sep = 200;
+    a.pk_sep = 63;
+    a.auto_scale = 0;
+    a.pk_min = 201;
     a.frame = 16'hA5C3;
     a.notpl = 1;
     foreach (a.coef[j]) a.coef[j] = int'(rnd_range(-2048, 2047));
@@ -969,10 +1486,15 @@ module tb_lane_model;
     b.from_snap(snap);
     if (b.size_code != 2 || !b.coded || !b.first_photon || b.shots != 1234 || b.sfwd != 11'h2A5
         || b.sinv != 11'h14B || b.xshift != 17 || b.fshift != 30 || b.pk_k != 8'hC3 ||
-        b.pk_sep != 200 || b.frame != 16'hA5C3 || !b.notpl || b.coef != a.coef)
+        b.pk_sep != 63 || b.frame != 16'hA5C3 || !b.notpl || b.coef != a.coef ||
+        b.auto_scale || b.pk_min != 201)
       fail("snapshot round trip");
-    if (snap[MDT_CFG_SHOTS_LSB+:12] != 12'd1234 || snap[MDT_SNAP_FRAME_LSB+:16] != 16'hA5C3)
+    if (snap[MDT_CFG_SHOTS_LSB+:12] != 12'd1234 || snap[MDT_SNAP_FRAME_LSB+:16] != 16'hA5C3 ||
+        snap[MDT_CFG_AUTO] || snap[MDT_CFG_PKMIN_LSB+:8] != 8'd201)
       fail("snapshot field offsets");
+    a = new();
+    if (!a.auto_scale || a.pk_min != 3 || a.to_snap() != a.to_snap() || !a.to_snap() [MDT_CFG_AUTO])
+      fail("reset values of AUTO and CFG_PK_MIN");
   endtask
 
   // ==========================================================================
@@ -991,6 +1513,7 @@ module tb_lane_model;
       "peak_rules": case_peak_rules();
       "peak_pulse": case_peak_float(0);
       "peak_coded": case_peak_float(1);
+      "lowcount": case_lowcount();
       "snapshot": case_snapshot();
       default: fail($sformatf("unknown case %s", test));
     endcase

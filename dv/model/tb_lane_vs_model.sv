@@ -22,6 +22,7 @@ module tb_lane_vs_model;
   logic [   MDT_PIL_W-1:0] lane_data = '0;
   logic [    MDT_SB_W-1:0] lane_sb = '0;
   logic [   MDT_CNT_W-1:0] lane_early = '0;
+  logic [ MDT_JINFO_W-1:0] lane_info = '0;
   logic [2*MDT_SNAP_W-1:0] sch_snap = '0;
   wire                     pk_rec_valid;
   wire  [   MDT_REC_W-1:0] pk_rec_data;
@@ -34,6 +35,7 @@ module tb_lane_vs_model;
       .lane_data   (lane_data),
       .lane_sb     (lane_sb),
       .lane_early  (lane_early),
+      .lane_info   (lane_info),
       .sch_snap    (sch_snap),
       .pk_rec_valid(pk_rec_valid),
       .pk_rec_data (pk_rec_data),
@@ -90,11 +92,12 @@ module tb_lane_vs_model;
 
   function automatic string rec_text(bit [MDT_REC_W-1:0] rec);
     return $sformatf(
-        "type %0d ch %0d idx %0d flags %02h frame %0d snr %0d range %0d amp %0d",
+        "type %0d ch %0d idx %0d flags %02h gain %0d frame %0d snr %0d range %0d amp %0d",
         rec[3:0],
         rec[7:4],
         rec[9:8],
         rec[19:12],
+        int'(rec[27:20]) - (rec[27] ? 256 : 0),
         rec[47:32],
         rec[63:48],
         rec[82:64],
@@ -146,9 +149,10 @@ module tb_lane_vs_model;
   // One sample a cycle from a queue, so the stream never depends on the
   // scheduling of the feeding task.
   typedef struct {
-    longint              data;
-    logic [MDT_SB_W-1:0] sb;
-    int                  early;
+    longint                 data;
+    logic [MDT_SB_W-1:0]    sb;
+    int                     early;
+    logic [MDT_JINFO_W-1:0] info;
   } sample_t;
 
   sample_t feed_queue[$];
@@ -161,15 +165,17 @@ module tb_lane_vs_model;
       lane_data  <= MDT_PIL_W'(smp.data);
       lane_sb    <= smp.sb;
       lane_early <= smp.sb[MDT_SB_FIRST] ? MDT_CNT_W'(smp.early) : MDT_CNT_W'(rnd64());
+      lane_info  <= smp.sb[MDT_SB_FIRST] ? smp.info : MDT_JINFO_W'(rnd64());
     end else begin
       lane_valid <= 1'b0;
       lane_data  <= MDT_PIL_W'(rnd64());
       lane_sb    <= MDT_SB_W'(rnd64());
+      lane_info  <= MDT_JINFO_W'(rnd64());
     end
   end
 
   task automatic send_job(input longint samples[], input int chan, input int job, input bit slot,
-                          input int early);
+                          input int early, input logic [MDT_JINFO_W-1:0] info = '0);
     sample_t smp;
     int count;
     count = samples.size();
@@ -182,6 +188,7 @@ module tb_lane_vs_model;
       smp.sb[MDT_SB_JOB_LSB+:2] = 2'(job);
       smp.sb[MDT_SB_SNAP] = slot;
       smp.early = early;
+      smp.info = info;
       feed_queue.push_back(smp);
     end
   endtask
@@ -285,18 +292,31 @@ module tb_lane_vs_model;
 
     if (cfg.coded && new_template && !cfg.notpl) begin
       longint tpl_job[];
+      logic [MDT_JINFO_W-1:0] info;
       tpl_job = new[n];
       foreach (tpl_job[i]) tpl_job[i] = (i < 256) ? template_samples[i] : 0;
       lane_tpl = lm_template_job(cfg, template_samples);
-      send_job(tpl_job, 0, MDT_JOB_TPL, slot, 0);
+      info = '0;
+      info[MDT_JINFO_TMAX_LSB+:MDT_TMAX_W] = MDT_TMAX_W'(lane_tpl.tmax);
+      info[MDT_JINFO_TSUM_LSB+:MDT_TSUM_W] = MDT_TSUM_W'(lane_tpl.tsum);
+      send_job(tpl_job, 0, MDT_JOB_TPL, slot, 0, info);
+      $display("frame %0d template job: TMAX %0d TSUM %0d shift %0d fwd %03h", frame,
+               lane_tpl.tmax, lane_tpl.tsum, lane_tpl.tshift, lane_tpl.plan.fwd);
     end
 
     foreach (channels[c]) begin
       longint h[];
-      int early;
+      longint accepted;
+      int early, style;
       lm_peak_result res;
-      make_hist(cfg, int'(rnd_range(0, 7)), h, early);
-      res = lm_channel(cfg, h, early, channels[c], cfg.notpl ? null : lane_tpl);
+      logic [MDT_JINFO_W-1:0] info;
+      style = int'(rnd_range(0, 7));
+      make_hist(cfg, style, h, early);
+      // A counts accepted events, so a bin held at 4,095 may hide more
+      accepted = 0;
+      foreach (h[k]) accepted += h[k];
+      if (style == 7 && !cfg.first_photon) accepted += rnd_range(0, 3000);
+      res = lm_channel(cfg, h, early, channels[c], cfg.notpl ? null : lane_tpl, accepted);
       foreach (res.records[i]) begin
         expect_t e;
         e.rec = res.records[i];
@@ -306,16 +326,57 @@ module tb_lane_vs_model;
         expected.push_back(e);
         frame_pending[frame]++;
       end
-      $display("frame %0d %s %s N=%0d ch %0d early %0d: %0d records", frame,
-               cfg.coded ? "CODED" : "PULSE", cfg.first_photon ? "FIRST" : "MULTI", n, channels[c],
-               early, res.records.size());
-      send_job(h, channels[c], MDT_JOB_DATA, slot, early);
+      if (res.plan != null)
+        $display(
+            "frame %0d %s %s N=%0d ch %0d early %0d A %0d: %0d records, S %0d fwd %03h inv %03h shift %0d gain %0d",
+            frame,
+            cfg.coded ? "CODED" : "PULSE",
+            cfg.first_photon ? "FIRST" : "MULTI",
+            n,
+            channels[c],
+            early,
+            accepted,
+            res.records.size(),
+            res.plan.sum_bound,
+            res.plan.fwd,
+            res.plan.inv,
+            res.plan.shift,
+            res.plan.gain
+        );
+      else
+        $display(
+            "frame %0d %s %s N=%0d ch %0d early %0d A %0d: %0d records",
+            frame,
+            cfg.coded ? "CODED" : "PULSE",
+            cfg.first_photon ? "FIRST" : "MULTI",
+            n,
+            channels[c],
+            early,
+            accepted,
+            res.records.size()
+        );
+      info = '0;
+      info[MDT_JINFO_ACC_LSB+:MDT_ACC_W] = MDT_ACC_W'(accepted);
+      send_job(h, channels[c], MDT_JOB_DATA, slot, early, info);
     end
 
     zeros = new[2 * (n - 1) + 16];
     foreach (zeros[i]) zeros[i] = 0;
     send_job(zeros, 0, MDT_JOB_FLUSH, slot, 0);
   endtask
+
+  // New template samples, as firmware loads them: Gaussian pulses, a
+  // binary code of either sign, or a short 0/1 code
+  function automatic void new_template(int kind);
+    foreach (template_samples[i]) template_samples[i] = 0;
+    for (int i = 0; i < 256; i++) begin
+      case (kind % 3)
+        0: if (i < 200 && rnd_range(0, 9) == 0) template_samples[i] = rnd_range(4000, 32767);
+        1: template_samples[i] = (rnd64() & 1) ? 32767 : -32768;
+        default: template_samples[i] = (i < 31 && (rnd64() & 1)) ? 1 : 0;
+      endcase
+    end
+  endfunction
 
   function automatic lm_cfg frame_cfg(int size_code, bit coded, bit first_photon);
     lm_cfg cfg;
@@ -369,6 +430,75 @@ module tb_lane_vs_model;
       "coded": begin
         channels = '{1, 3};
         for (int f = 0; f < 8; f++) run_frame(f, frame_cfg(f % 4, 1, f / 4), channels, 1);
+      end
+      "auto": begin
+        // AUTO toggled and the masks changed at one N, with a template job
+        // wherever the stored spectrum is stale by the preparation rule
+        gap_percent = 10;
+        channels = '{7, 9};
+        cfg = frame_cfg(2, 1, 0);
+        run_frame(0, cfg, channels, 1);
+        cfg = frame_cfg(2, 1, 0);
+        cfg.sfwd = 11'h3F0;
+        run_frame(1, cfg, channels, 0);
+        cfg.auto_scale = 0;
+        run_frame(2, cfg, channels, 1);
+        cfg = frame_cfg(2, 1, 1);
+        cfg.auto_scale = 0;
+        cfg.sfwd = 11'h3F0;
+        cfg.pk_min = 0;
+        run_frame(3, cfg, channels, 0);
+        cfg.sfwd = 11'h1F8;
+        run_frame(4, cfg, channels, 1);
+        cfg = frame_cfg(2, 1, 1);
+        cfg.pk_min = 40;
+        cfg.pk_sep = 63;
+        run_frame(5, cfg, channels, 1);
+        cfg = frame_cfg(2, 1, 0);
+        cfg.pk_sep = 1;
+        run_frame(6, cfg, channels, 0);
+      end
+      "random": begin
+        // random settings; a template job whenever the stored spectrum is
+        // stale by the preparation rule (N, AUTO and, with AUTO clear, the
+        // forward mask) or new samples were loaded
+        int stored_size, stored_fwd;
+        bit stored_auto, stale;
+        gap_percent = 15;
+        stale = 1;
+        stored_size = -1;
+        stored_fwd = -1;
+        stored_auto = 0;
+        for (int f = 0; f < 16; f++) begin
+          bit job;
+          channels = '{int'(rnd_range(0, 15)), int'(rnd_range(0, 15)), int'(rnd_range(0, 15))};
+          cfg = frame_cfg(int'(rnd_range(0, 3)), rnd_range(0, 3) != 0, rnd_range(0, 1) == 1);
+          cfg.auto_scale = rnd_range(0, 4) != 0;
+          cfg.pk_min = int'(rnd_range(0, 3) == 0 ? 0 : rnd_range(1, 12));
+          cfg.pk_sep = int'(rnd_range(1, 63));
+          cfg.pk_k = int'(rnd_range(0, 120));
+          cfg.sfwd = (rnd_range(0, 1) == 1) ? 11'h0FF : 11'h5FF;
+          cfg.xshift = (cfg.sfwd == 11'h0FF) ? 4 : 11;
+          if (f % 5 == 0) begin
+            new_template(f / 5);
+            stale = 1;
+          end
+          job = cfg.coded && (stale || stored_size != cfg.size_code ||
+                              stored_auto != cfg.auto_scale ||
+                              (!cfg.auto_scale && stored_fwd != cfg.sfwd));
+          if (job) begin
+            stale = 0;
+            stored_size = cfg.size_code;
+            stored_auto = cfg.auto_scale;
+            stored_fwd = cfg.sfwd;
+          end
+          $display(
+              "frame %0d settings: N=%0d %s %s auto %0d sfwd %03h xshift %0d pk_min %0d sep %0d k %0d, template job %0d",
+              f, cfg.num_bins(), cfg.coded ? "CODED" : "PULSE",
+              cfg.first_photon ? "FIRST" : "MULTI", cfg.auto_scale, cfg.sfwd, cfg.xshift,
+              cfg.pk_min, cfg.pk_sep, cfg.pk_k, job);
+          run_frame(f, cfg, channels, job);
+        end
       end
       "mixed": begin
         gap_percent = 20;

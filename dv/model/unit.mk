@@ -6,15 +6,16 @@ BENCHES       += lmodel
 lmodel_TOP    := tb_lane_model
 lmodel_SRCS   := dv/model/mdt_lane_model_pkg.sv dv/model/tb_lane_model.sv
 # The bench's large tasks compile for many minutes at -O1
-lmodel_FLAGS  := -CFLAGS -O0
+lmodel_FLAGS  := -CFLAGS -O0 -DMDT_DV_ROOT=\"$(CURDIR)\"
 
 TESTS += lmodel.coates lmodel.pil lmodel.fir lmodel.ffw lmodel.sqnr lmodel.peak_rules \
-         lmodel.peak_pulse lmodel.peak_coded lmodel.snapshot
+         lmodel.peak_pulse lmodel.peak_coded lmodel.lowcount lmodel.snapshot
 
+# The peak and transform units are split into several files
 LANE_RTL := rtl/mdt_pil_tab.v rtl/mdt_pil_bg.v rtl/mdt_pil.v rtl/mdt_fir.v \
-            rtl/mdt_twiddle_rom.v rtl/mdt_sdf_dly.v rtl/mdt_sdf_bf.v rtl/mdt_sdf_tw.v \
-            rtl/mdt_sdf_core.v rtl/mdt_ffw.v rtl/mdt_xsp.v rtl/mdt_fiv.v \
-            rtl/mdt_sqrt.v rtl/mdt_pk_thr.v rtl/mdt_pk.v rtl/mdt_lane.v
+            rtl/mdt_twiddle_rom.v $(sort $(wildcard rtl/mdt_sdf_*.v)) \
+            rtl/mdt_ffw.v rtl/mdt_xsp.v rtl/mdt_fiv.v \
+            rtl/mdt_sqrt.v $(sort $(wildcard rtl/mdt_pk*.v)) rtl/mdt_lane.v
 LANE_CHK := dv/checkers/mdt_pil_chk.sv dv/checkers/mdt_fir_chk.sv \
             dv/checkers/mdt_sdf_chk.sv dv/checkers/mdt_pk_chk.sv
 
@@ -24,4 +25,4 @@ lvm_SRCS   := $(COMMON_RTL) $(LANE_RTL) $(LANE_CHK) dv/model/mdt_lane_model_pkg.
               dv/model/tb_lane_vs_model.sv
 lvm_FLAGS  := -CFLAGS -O0
 
-TESTS += lvm.pulse lvm.coded lvm.mixed
+TESTS += lvm.pulse lvm.coded lvm.mixed lvm.auto lvm.random
