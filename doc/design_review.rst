@@ -81,3 +81,51 @@ R2-6  A completely full ring looks empty to         hang         Equal pointers 
       firmware, which then never frees it                        full at RING_SIZE - 1 records, counting
                                                                  writes in flight
 ===== ============================================= ============ =========================================== =============================================
+
+3 Review of Revision 2
+======================
+
+The plan was revised for a per-job transform schedule, a detection floor and
+a new separation rule, because the first build missed the SQNR target at
+2,048 points, kept little precision at realistic counts under one fixed
+forward schedule and reported single ambient photons at very low
+background. The revision was reviewed by working cases through a small
+fixed-point model that is independent of the design.
+
+The following table lists the findings of this review.
+
+===== ============================================= ============ =========================================== ==============================================================
+Id    Failing case                                  Severity     Fix                                         Test or run
+===== ============================================= ============ =========================================== ==============================================================
+RV-1  At 2,048 points with a 4-sample template, a   data         Each inverse transform gets its own         ``sdf.edge``, ``sdf.sqnr``, ``lmodel.sqnr``, ``lvm.mixed``,
+      channel with every event on bin 0 needs at    corruption,  schedule from the output bound              ``top.coded_mixed_2048``
+      least 7 inverse halvings, and a full-scale    missed       min(S max abs(t), M sum abs(t)); the
+      random channel of the same frame falls to     target       inverse mask applies only with AUTO clear
+      53.5 dB with 7, so no frame inverse mask
+      serves both
+RV-2  A 32-chip code written as 0/1 values can      missed       The template job shifts the template up     ``sdf.tpl_range``, ``lmodel.sqnr``, ``top.coded_auto_512_first``
+      only be halved, so its spectrum keeps about   target       to the stage limit and stores the spectrum
+      4 bits and the SQNR falls to 17 dB                         with its exponent
+RV-3  The distance rule of find_peaks in a chain    data         A maximum is removed by any larger one      ``pk.chains``, ``pk.random_sep``, ``lmodel.peak_rules``
+      of rising maxima depends on the parity of     corruption,  within CFG_PK_SEP, whether or not that one
+      the chain, so a bounded candidate window      missed       survives, and of two equal ones the later
+      cannot reproduce it, and resolving it costs   target       is removed; the float model applies the
+      up to 1,024 cycles past the latency bound                  same rule
+RV-4  A CODED frame with AUTO set makes the         data         The stored spectrum records N, AUTO and     ``sdf.auto_toggle``, ``lvm.auto``, ``top.coded_switch_512``
+      spectrum, AUTO is then cleared with a         corruption   the forward mask, and any difference in a
+      10-halving mask, and the next CODED frame at               CODED frame's snapshot queues a template
+      the same N gets no template job and mixes                  job
+      gains by 2^5
+RV-5  FIRST_PHOTON with every armed shot used       data         The bound uses max(D_last, 1), rounds the   ``sdf.bound_edge``, ``top.coded_first_used_512``
+      divides by zero in ln(D_first / D_last), and  corruption   logarithm up and adds 2 LSB per bin
+      the rounding of the pile-up correction (2
+      LSB a bin) can lift the sum above a bound
+      just under 2^17
+===== ============================================= ============ =========================================== ==============================================================
+
+The top-level cases compare every record bit-exactly with the reference
+model and, for RV-1, RV-2 and RV-5, also require that no record carries the
+ASAT flag. A full-scale random histogram (every bin near 4,095) cannot be
+built through the TDC ports within a frame, so at the top level RV-1 uses
+random channels at the TDC rate limit next to a saturated bin-0 channel, and
+the full-scale case is left to the transform and lane model cases.

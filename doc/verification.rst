@@ -108,7 +108,9 @@ rate and burst limit       contract checker
 --------
 
 The APB model serves transfer requests from a queue in one process, so a
-call site only waits for its ticket. It fails on PREADY high in reset, on a
+call site only waits for its ticket. A request queued while a transfer is in
+flight follows it back to back, with the next setup phase right after the
+access phase. It fails on PREADY high in reset, on a
 wait state later than three edges after reset release (the Interface
 Specification allows one), on a PREADY time-out, and on unknown PSLVERR or
 PRDATA.
@@ -274,8 +276,8 @@ pulse_first_2048   PULSE, FIRST_PHOTON, 2,048 bins; float ranges
 pulse_first_512    PULSE, FIRST_PHOTON, 512 bins; float ranges
 coded_2048         CODED with a 64-chip template; float ranges          DR-9
 coded_512          as above at 512 bins                                 DR-9
-rate_burst         60 events a shot on one bin per channel, bursts of
-                   4 every 16 cycles, CFG_TDC_LAT 255: no drop,
+rate_burst         48 events a shot on one bin per channel, bursts of
+                   4 every 16 cycles, CFG_TDC_LAT 184: no drop,
                    accepted count exact
 dark_last_2048     8-shot frames, dark last shot, acquisition shorter   DR-6
                    than processing: stalls counted, latency
@@ -305,12 +307,81 @@ shot_timeout       one channel never sends last-of-shot: SHOT_TMO in
                    every frame record and in STAT_SHOT_TMO
 pileup             FIRST_PHOTON, high ambient light and a strong near   DR-4
                    echo: CLAMP and NOBG records must appear
-saturate_coded     CODED, 4,200 events on one bin per channel: HSAT,
-                   STAT_SAT, ASAT from the transforms
+saturate_coded     CODED with AUTO clear, 4,320 events on one bin per
+                   channel: HSAT, STAT_SAT, ASAT from the transforms
 ================== ==================================================== ===============
 
 dark_tail_512 is added to the cases above. It has three dark shots at the
 end of every 16-shot frame at CFG_PERIOD 600 and a memory without stalls.
+
+The cases of the following table cover the per-job transform schedule, the
+detection floor and the template buffer. Unless noted they run CODED frames
+at 1 LSB bins with a gate of 200, CFG_PERIOD 64, dither, a coded echo and
+half an echo per channel, ambient light and foreign lidar. The coded_auto
+cases require that no record carries ASAT and compare the ranges with the
+float model. The coded_mask cases use the masks of coded_2048
+(CFG_SCALE_FWD 0x03C, CFG_SCALE_INV 0x180, CFG_SCALE_XSP 9) and are
+compared bit-exactly only. Since CFG_SCALE_FWD.AUTO is set at reset, the
+cases of the first table that run CODED frames use the automatic schedule,
+except saturate_coded.
+
+========================== ================================================= ===============
+Case                       Scenario and checks                               Review item
+========================== ================================================= ===============
+coded_auto_2048_first      AUTO, FIRST_PHOTON, 400 shots, 64-chip template
+                           of +-12,000; float ranges
+coded_auto_1024_multi      AUTO, MULTI_EVENT, 400 shots, 64 chips of 0 and
+                           20,000; float ranges
+coded_auto_512_first       AUTO, FIRST_PHOTON, 400 shots, 32 chips of 0 and  RV-2
+                           1; float ranges
+coded_auto_256_multi       AUTO, MULTI_EVENT, 400 shots, 32 chips of
+                           +-32,767; float ranges
+coded_auto_1024_graded     AUTO, MULTI_EVENT, 400 shots, 64 chips of random
+                           height from 1,000 to 32,767; float ranges
+coded_mask_2048_multi      AUTO clear, MULTI_EVENT, 100 shots
+coded_mask_1024_first      AUTO clear, FIRST_PHOTON, 100 shots
+coded_mask_512_multi       AUTO clear, MULTI_EVENT, 100 shots
+coded_mask_256_first       AUTO clear, FIRST_PHOTON, 100 shots
+coded_mixed_2048           AUTO, MULTI_EVENT, 8 LSB bins: channel 0 with     RV-1
+                           every event on bin 0 (saturating), the others
+                           random at the TDC rate limit; two frames with a
+                           4-sample and two with a 256-sample full-range
+                           template; no ASAT, HSAT seen
+coded_switch_512           CFG_SCALE_FWD written while running: AUTO         RV-4
+                           cleared, mask changed, AUTO set, mask changed
+                           with AUTO set; frames all-old or all-new, four
+                           template jobs seen on STATUS.TPL_JOB and four
+                           required by the stale-spectrum rule
+coded_first_used_512       FIRST_PHOTON, the even channels use every armed   RV-5
+                           shot in the first segment: CLAMP and NOBG, no
+                           ASAT
+tpl_busy_1024              TPL_DATA writes and LOAD_TPL during the
+                           statistics scan and during the first frame's
+                           template job: PSLVERR, TPL_INDEX kept, the frame
+                           uses the old template; LOAD_TPL afterwards: the
+                           next frame takes the new template
+pulse_first_2048_floor_off pulse_first_2048 with CFG_PK_MIN 0 (floor off),
+                           bit-exact only
+regs_limits                reset values of CFG_SCALE_FWD (0xDFF) and
+                           CFG_PK_MIN, CFG_PK_SEP 63 and 64, CFG_TDC_LAT
+                           184 and 185, CFG_PK_MIN and CFG_SCALE_FWD writes
+                           with PSTRB, five back-to-back reads, values
+                           again after reset
+========================== ================================================= ===============
+
+pulse_first_2048 and pulse_first_512 run with the reset CFG_PK_MIN of 3
+and measure the range figure of FIRST_PHOTON frames with the floor on.
+Because the floor is also the least SNR denominator, an echo reaches SNR 10
+only with about 30 photons on the largest coefficient, so the random PULSE
+and CODED cases draw echoes of 6 photons a shot (MULTI_EVENT) and 1 photon a
+shot (FIRST_PHOTON). With weaker echoes no detection reaches SNR 10 and the
+float comparison cannot run.
+
+With CFG_TDC_LAT at most 184 a TDC can hold back 48 events of one bin in
+bursts of 4 every 16 cycles, so rate_burst and saturate_coded drive 48
+events a shot. A full-scale random histogram cannot be built through the
+TDC ports within a frame, so coded_mixed_2048 is the nearest top-level form
+of that case.
 
 The latency bound of the Interface Specification (section 6.2) holds for a
 memory that answers without stalls. It is therefore enforced in the cases
@@ -322,43 +393,59 @@ the file list ``rtl/mdt_top.f``.
 6.1 Results
 -----------
 
-The following table gives the results of ``make test-top`` and, for the
-latency cases, of ``make top-latency`` on the design as it stood when this
-plan was written. A failing case stays in the list with its reason.
+The following table gives the results of ``make test-top`` on the design
+with the per-job schedule, the detection floor and the separation rule,
+against the reference model of the same revision. Every record of every case
+was bit-exact with the model, so each failure is a float range comparison or
+the latency of dark_tail_512. The time is the simulator's wall time of one
+case on a shared machine, which a case that fails does not print. A failing
+case stays in the list with its reason.
 
-================== ======== ======================================================
-Case               Result   Note
-================== ======== ======================================================
-pulse_multi_2048   fail     every record bit-exact (320); float ranges 0 of 156,
-                            see open point 1
-pulse_multi_512    fail     every record bit-exact (448); float ranges 7 of 223,
-                            open point 1
-pulse_first_2048   fail     every record bit-exact (320); float ranges 43 of 117,
-                            open point 1
-pulse_first_512    pass     float ranges 428 of 429
-coded_2048         fail     every record bit-exact (256); float ranges 0 of 5,
-                            open point 1
-coded_512          fail     every record bit-exact (320); float ranges 0 of 6,
-                            open point 1
-rate_burst         pass     38,400 events a frame, none lost
-dark_last_2048     pass     largest latency 21,173 cycles (limit 21,500)
-dark_last_512      pass     largest latency 5,832 cycles (limit 6,000)
-foreign_late_2048  pass     largest latency 20,775 cycles
-foreign_late_512   pass     largest latency 5,427 cycles
-stop               pass     latency 20,772 cycles
-dark_tail_512      fail     latency 7,211 cycles, see open point 4
-mode_switch        pass
-reset_mid          pass
-corners_multi      pass
-corners_first      pass
-ring_full          pass
-coded_short        pass
-no_template        pass
-axi_error          pass
-shot_timeout       pass
-pileup             pass     CLAMP and NOBG records seen and bit-exact
-saturate_coded     pass     HSAT, STAT_SAT and ASAT seen and bit-exact
-================== ======== ======================================================
+========================== ======== ====== ============================================
+Case                       Result   Time   Note
+========================== ======== ====== ============================================
+pulse_multi_2048           pass     26 s   float ranges 26 of 26
+pulse_multi_512            pass     30 s   float ranges 56 of 56
+pulse_first_2048           pass     34 s   float ranges 92 of 92
+pulse_first_512            pass     41 s   float ranges 131 of 131
+coded_2048                 fail     -      float ranges 21 of 23 (91.3 %), open point 6
+coded_512                  fail     -      float ranges 28 of 34 (82.4 %), open point 6
+rate_burst                 pass     13 s   1,920 events a frame, none lost
+dark_last_2048             pass     22 s   largest latency 21,166 cycles (limit 21,500)
+dark_last_512              pass     5 s    largest latency 5,806 cycles (limit 6,000)
+foreign_late_2048          pass     18 s   largest latency 20,768 cycles
+foreign_late_512           pass     11 s   largest latency 5,399 cycles
+stop                       pass     4 s    latency 20,765 cycles
+dark_tail_512              fail     -      latency 7,195 cycles, open point 4
+mode_switch                pass     34 s
+reset_mid                  pass     18 s
+corners_multi              pass     5 s
+corners_first              pass     5 s
+ring_full                  pass     9 s
+coded_short                pass     5 s
+no_template                pass     5 s
+axi_error                  pass     6 s
+shot_timeout               pass     2 s
+pileup                     pass     27 s   CLAMP and NOBG records seen and bit-exact
+saturate_coded             pass     32 s   HSAT, STAT_SAT and ASAT seen and bit-exact
+coded_auto_2048_first      fail     -      float ranges 66 of 68 (97.1 %), open point 6
+coded_auto_1024_multi      fail     -      float ranges 108 of 115 (93.9 %), open point 6
+coded_auto_512_first       fail     -      float ranges 206 of 210 (98.1 %), open point 6
+coded_auto_256_multi       fail     -      float ranges 128 of 131 (97.7 %), open point 6
+coded_auto_1024_graded     pass     20 s   float ranges 181 of 182 (99.5 %)
+coded_mask_2048_multi      pass     15 s
+coded_mask_1024_first      pass     8 s
+coded_mask_512_multi       pass     5 s
+coded_mask_256_first       pass     5 s
+coded_mixed_2048           pass     36 s   no ASAT, bin 0 saturated
+coded_switch_512           pass     14 s   four template jobs seen and required
+coded_first_used_512       pass     5 s    CLAMP and NOBG on the even channels, no ASAT
+tpl_busy_1024              pass     10 s   both LOAD_TPL attempts refused
+pulse_first_2048_floor_off pass     20 s
+regs_limits                pass     1 s
+========================== ======== ====== ============================================
+
+The 39 cases take 127 s with four at a time (``make test-top``, TEST_JOBS=4).
 
 7 Cover Points
 ==============
@@ -389,6 +476,10 @@ AW and W stalls, delayed responses                      random cases          no
 STOP with a frame in flight                             stop                  yes
 reset in mid-traffic, access right after reset          reset_mid             yes
 settings change inside a frame, CFG_LOCK                mode_switch           yes
+template job per change of AUTO or the forward mask     coded_switch_512      yes
+LOAD_TPL during the statistics scan and a template job  tpl_busy_1024         yes
+bin at 4,095 with AUTO set and no ASAT                  coded_mixed_2048      yes
+every armed shot used in the first segment, AUTO set    coded_first_used_512  yes
 ====================================================== ===================== =========
 
 8 Open Points
@@ -421,6 +512,15 @@ against the specification.
    shot, or for frames whose last shot takes an event.
 5. Latency with a stalling memory is not specified. The cases with random
    stalls print it only.
+6. With a template of equal chip heights (0 and 20,000, or +-12,000) and
+   integer histograms, neighbouring lags of the float64 correlation are
+   often exactly equal. The fixed-point chain breaks such ties by rounding,
+   so a maximum moves by one lag, which changes the separation outcome, and
+   small maxima on the rising edge of a unipolar code fill the four echo
+   slots before the main peak. The float detections then missed have SNR 10
+   to 29. With chips of random height (coded_auto_1024_graded) the figure
+   is 99.5 %. The Interface Specification does not say how a tie of
+   neighbouring correlation values is to be compared with float64.
 
 9 Running
 =========

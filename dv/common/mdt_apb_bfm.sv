@@ -118,10 +118,15 @@ module mdt_apb_bfm (
       waits += wait_edges;
       transfers++;
 
+      // Back to back, the next setup phase follows at once. psel is driven
+      // once per edge, because two nonblocking writes of it in one time step
+      // left it low in the access phase under Verilator.
       @(negedge clk);
-      psel    <= 1'b0;
-      penable <= 1'b0;
       completed++;
+      if (req_q.size() == 0) begin
+        psel    <= 1'b0;
+        penable <= 1'b0;
+      end
     end
   end
 

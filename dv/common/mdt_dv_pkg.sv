@@ -20,11 +20,13 @@ package mdt_dv_pkg;
     logic [15:0] chen;
     logic [15:0] seed;
     logic [10:0] sfwd;
+    logic scale_auto;
     logic [10:0] sinv;
     logic [4:0] xshift;
     logic [4:0] fshift;
     logic [7:0] pkk;
     logic [7:0] pksep;
+    logic [7:0] pkmin;
     logic [MDT_TAPS*MDT_COEF_W-1:0] coef;
   } mdt_cfg_t;
 
@@ -63,11 +65,13 @@ package mdt_dv_pkg;
     cfg.chen   = MDT_RST_CHEN;
     cfg.seed   = MDT_RST_SEED;
     cfg.sfwd   = MDT_RST_SFWD;
+    cfg.scale_auto = MDT_RST_AUTO;
     cfg.sinv   = MDT_RST_SINV;
     cfg.xshift = MDT_RST_XSHIFT;
     cfg.fshift = MDT_RST_FSHIFT;
     cfg.pkk    = MDT_RST_PKK;
     cfg.pksep  = MDT_RST_PKSEP;
+    cfg.pkmin  = MDT_RST_PKMIN;
     cfg.coef   = '0;
     return cfg;
   endfunction
@@ -130,13 +134,15 @@ package mdt_dv_pkg;
     s = {
       s,
       $sformatf(
-          " sfwd=%0d sinv=%0d xshift=%0d fshift=%0d pkk=%0d pksep=%0d coef=",
+          " sfwd=%0d auto=%0d sinv=%0d xshift=%0d fshift=%0d pkk=%0d pksep=%0d pkmin=%0d coef=",
           cfg.sfwd,
+          cfg.scale_auto,
           cfg.sinv,
           cfg.xshift,
           cfg.fshift,
           cfg.pkk,
-          cfg.pksep
+          cfg.pksep,
+          cfg.pkmin
       )
     };
     for (int j = 0; j < MDT_TAPS; j++)

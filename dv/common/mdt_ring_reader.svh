@@ -37,7 +37,8 @@ task automatic ring_poll(output int count);
     rec[63:0]   = u_mem.peek(addr);
     rec[127:64] = u_mem.peek(addr + 8);
     if (!u_mem.slot_unread.exists(ring_tail) || !u_mem.slot_unread[ring_tail])
-      dv_fail($sformatf("RING_HEAD passed slot %0d before its write response", ring_tail));
+      dv_fail($sformatf("RING_HEAD %0d passed slot %0d before its write response", head, ring_tail
+              ));
     ring_recs.push_back(rec);
     ring_bcycle.push_back(u_mem.slot_bcycle[ring_tail]);
     u_mem.release_slot(ring_tail);

@@ -11,6 +11,9 @@ package mdt_ref_pkg;
   localparam SEGMENTS = 16;
   localparam DATA_MAX = 131071;
   localparam DATA_MIN = -131072;
+  // fraction bits of the product and the inverse transform
+  localparam INV_FRAC = MDT_IFRAC_W;
+  localparam INV_W = MDT_IDATA_W;
 
   typedef struct {
     longint re;
@@ -74,6 +77,46 @@ package mdt_ref_pkg;
     return n;
   endfunction
 
+  // v / 2^s rounded half to even
+  function automatic longint round_even(longint v, int s);
+    longint q, r, half;
+    if (s <= 0) return v;
+    q    = v >>> s;
+    r    = v - (q <<< s);
+    half = longint'(1) <<< (s - 1);
+    if (r > half || (r == half && q[0])) q++;
+    return q;
+  endfunction
+
+  typedef bit [127:0] wide_t;
+
+  // Least H >= 0 with x <= LIM 2^(H + base)
+  function automatic int least_exp(wide_t x, int base);
+    for (int h = 0; h < 100; h++) if (x <= (wide_t'(MDT_SCALE_LIM) << (h + base))) return h;
+    return 100;
+  endfunction
+
+  function automatic wide_t wide_min(wide_t a, wide_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // 256 log2 x bounded below (lgd) and above (lgu), Interface Specification 9.1
+  function automatic longint log_lower(longint x);
+    int p, m;
+    p = msb(x);
+    m = (p <= 8) ? int'((x << (8 - p)) - 256) : int'((x >> (p - 8)) - 256);
+    return 256 * p + longint'($floor(256.0 * $ln(1.0 + m / 256.0) / $ln(2.0)));
+  endfunction
+
+  function automatic longint log_upper(longint x);
+    int p, m;
+    if (x <= 0) return 0;
+    p = msb(x);
+    m = (p <= 8) ? int'((x << (8 - p)) - 256) : int'((x >> (p - 8)) - 256);
+    if (m == 255) return 256 * (p + 1);
+    return 256 * p + longint'($ceil(256.0 * $ln(1.0 + (m + 1) / 256.0) / $ln(2.0)));
+  endfunction
+
   function automatic int bit_reverse(int value, int bits);
     int r;
     r = 0;
@@ -87,6 +130,8 @@ package mdt_ref_pkg;
     // Frame inputs
     // ========================================================================
     mdt_cfg_t          cfg;
+    bit                scale_auto;
+    int                pk_min;
     int                frame_no;
     bit                notpl;
     int                first_shot;
@@ -102,12 +147,21 @@ package mdt_ref_pkg;
     bit                tpl_stale;
     int                tpl_size;
     int                tpl_fwd;
+    bit                tpl_auto;
     bit                tpl_made;
+    longint            tpl_tmax;
+    longint            tpl_tsum;
+    int                tpl_shift;
+    longint            tpl_sum_bound;
+    longint            tpl_max_bound;
+    int                tpl_fwd_exp;
+    longint            tpl_peak;
     cplx_t             tpl_spec      [   MAX_BINS];
     bit                tpl_sat;
     longint            tpl_w1;
     longint            tpl_w2;
     int                tpl_len;
+    longint            tpl_cmax;
     int                tpl_jobs;
 
     // ========================================================================
@@ -137,7 +191,13 @@ package mdt_ref_pkg;
     bit                asat          [         NC];
     longint            w1,                                     w2;
     int                wlen;
+    longint            cmax;
+    int                gain          [         NC];
+    // gain of the channel filtered last
     int                gain_exp;
+    int                fwd_plan      [         NC];
+    int                inv_plan      [         NC];
+    int                xsp_shift     [         NC];
 
     // ========================================================================
     // Expected records per channel
@@ -179,6 +239,7 @@ package mdt_ref_pkg;
       tpl_w1    = 0;
       tpl_w2    = 0;
       tpl_len   = 0;
+      tpl_cmax  = 0;
       tpl_jobs  = 0;
     endfunction
 
@@ -189,6 +250,7 @@ package mdt_ref_pkg;
       tpl_staged[index&255] = value;
     endfunction
 
+    // LOAD_TPL, then the statistics scan of the committed buffer
     function void tpl_load();
       int swap[MDT_TPL_LEN];
       swap       = tpl_commit;
@@ -196,6 +258,14 @@ package mdt_ref_pkg;
       tpl_staged = swap;
       tpl_valid  = 1;
       tpl_stale  = 1;
+      tpl_tmax   = 0;
+      tpl_tsum   = 0;
+      for (int i = 0; i < MDT_TPL_LEN; i++) begin
+        longint mag;
+        mag = (tpl_commit[i] < 0) ? -longint'(tpl_commit[i]) : longint'(tpl_commit[i]);
+        if (mag > tpl_tmax) tpl_tmax = mag;
+        tpl_tsum += mag;
+      end
     endfunction
 
     // ========================================================================
@@ -204,16 +274,19 @@ package mdt_ref_pkg;
     // Preparation: NOTPL and the template job follow from the template state
     function void frame_begin(mdt_cfg_t frame_cfg, int number, int first);
       cfg        = frame_cfg;
+      scale_auto = frame_cfg.scale_auto;
+      pk_min     = int'(frame_cfg.pkmin);
       frame_no   = number;
       first_shot = first;
       notpl      = cfg_coded(cfg) && !tpl_valid;
       shots.delete();
       events.delete();
+      // stale rule: N, AUTO and, with AUTO clear, the forward mask
       if (cfg_coded(
               cfg
           ) && tpl_valid && (tpl_stale || !tpl_made || tpl_size != cfg_bins(
               cfg
-          ) || tpl_fwd != int'(cfg.sfwd)))
+          ) || tpl_auto != scale_auto || (!scale_auto && tpl_fwd != int'(cfg.sfwd))))
         template_job();
     endfunction
 
@@ -422,12 +495,15 @@ package mdt_ref_pkg;
       w1    = 0;
       w2    = 0;
       wlen  = MDT_TAPS;
+      cmax  = 0;
       for (int j = 0; j < MDT_TAPS; j++) begin
         coef[j] = longint'(cfg_coef(cfg, j));
         w1 += coef[j];
         w2 += coef[j] * coef[j];
+        if ((coef[j] < 0 ? -coef[j] : coef[j]) > cmax) cmax = (coef[j] < 0) ? -coef[j] : coef[j];
       end
-      gain_exp = -shift;
+      gain[c]  = -shift;
+      gain_exp = gain[c];
       sticky   = 0;
       asat[c]  = 0;
       for (int k = 0; k < n; k++) begin
@@ -444,18 +520,18 @@ package mdt_ref_pkg;
     // ========================================================================
     // CODED: forward SDF, conjugate template product, inverse SDF
     // ========================================================================
-    function cplx_t rescale(cplx_t v, bit halve);
+    function cplx_t rescale(cplx_t v, bit halve, int width);
       if (halve) begin
-        v.re = (v.re + 1) >>> 1;
-        v.im = (v.im + 1) >>> 1;
+        v.re = round_even(v.re, 1);
+        v.im = round_even(v.im, 1);
       end
-      v.asat = v.asat | sat_hit(v.re, MDT_DATA_W) | sat_hit(v.im, MDT_DATA_W);
-      v.re   = sat_value(v.re, MDT_DATA_W);
-      v.im   = sat_value(v.im, MDT_DATA_W);
+      v.asat = v.asat | sat_hit(v.re, width) | sat_hit(v.im, width);
+      v.re   = sat_value(v.re, width);
+      v.im   = sat_value(v.im, width);
       return v;
     endfunction
 
-    function block_t sdf_stage(block_t x, int k, bit type2, bit forward, bit halve);
+    function block_t sdf_stage(block_t x, int k, bit type2, bit forward, bit halve, int width);
       int n, d;
       block_t y;
       n = x.size();
@@ -485,14 +561,14 @@ package mdt_ref_pkg;
           diff.re   = m.re - b.re;
           diff.im   = m.im - b.im;
           diff.asat = m.asat | a.asat;
-          y[g+i]   = rescale(sum, halve);
-          y[g+d+i] = rescale(diff, halve);
+          y[g+i]   = rescale(sum, halve, width);
+          y[g+d+i] = rescale(diff, halve, width);
         end
       end
       return y;
     endfunction
 
-    function block_t twiddle_slot(block_t x, int s, bit forward);
+    function block_t twiddle_slot(block_t x, int s, bit forward, int width);
       int m;
       m = 1 << s;
       for (int p = 0; p < x.size(); p++) begin
@@ -506,11 +582,11 @@ package mdt_ref_pkg;
         wi   = forward ? -tw_sin[e] : tw_sin[e];
         pr   = x[p].re * wr - x[p].im * wi;
         pi   = x[p].re * wi + x[p].im * wr;
-        pr   = (pr + 16384) >>> 15;
-        pi   = (pi + 16384) >>> 15;
-        x[p].asat = x[p].asat | sat_hit(pr, MDT_DATA_W) | sat_hit(pi, MDT_DATA_W);
-        x[p].re   = sat_value(pr, MDT_DATA_W);
-        x[p].im   = sat_value(pi, MDT_DATA_W);
+        pr   = round_even(pr, 15);
+        pi   = round_even(pi, 15);
+        x[p].asat = x[p].asat | sat_hit(pr, width) | sat_hit(pi, width);
+        x[p].re   = sat_value(pr, width);
+        x[p].im   = sat_value(pi, width);
       end
       return x;
     endfunction
@@ -521,9 +597,9 @@ package mdt_ref_pkg;
 
     function block_t forward_sdf(block_t x, int l, int schedule);
       for (int k = l - 1; k >= 0; k--) begin
-        x = sdf_stage(x, k, ((k + l) % 2) == 0, 1, (schedule >> k) & 1);
+        x = sdf_stage(x, k, ((k + l) % 2) == 0, 1, (schedule >> k) & 1, MDT_DATA_W);
         for (int j = 0; j < 5; j++)
-        if (slot_position(j, l) == k && k + 2 <= l) x = twiddle_slot(x, k, 1);
+        if (slot_position(j, l) == k && k + 2 <= l) x = twiddle_slot(x, k, 1, MDT_DATA_W);
       end
       return x;
     endfunction
@@ -531,10 +607,31 @@ package mdt_ref_pkg;
     function block_t inverse_sdf(block_t x, int l, int schedule);
       for (int k = 0; k < l; k++) begin
         for (int j = 0; j < 5; j++)
-        if (slot_position(j, l) == k && k + 2 <= l) x = twiddle_slot(x, k, 0);
-        x = sdf_stage(x, k, ((k + l) % 2) == 1 && k >= 1, 0, (schedule >> k) & 1);
+        if (slot_position(j, l) == k && k + 2 <= l) x = twiddle_slot(x, k, 0, INV_W);
+        x = sdf_stage(x, k, ((k + l) % 2) == 1 && k >= 1, 0, (schedule >> k) & 1, INV_W);
+      end
+      // one rounding from the fraction bits to 18 bits
+      for (int i = 0; i < x.size(); i++) begin
+        x[i].re   = round_even(x[i].re, INV_FRAC);
+        x[i].asat = x[i].asat | sat_hit(x[i].re, MDT_DATA_W);
+        x[i].re   = sat_value(x[i].re, MDT_DATA_W);
       end
       return x;
+    endfunction
+
+    // Forward halving mask (bit k: stage with delay 2^k) from the bounds of
+    // a job; stage i of n in processing order halves when H_i > H_(i-1)
+    function int forward_mask(int l, longint sum_bound, longint max_bound, output int exponent);
+      int mask, h, prev;
+      mask = 0;
+      prev = 0;
+      for (int i = 1; i <= l; i++) begin
+        h = least_exp(wide_min(wide_t'(sum_bound), wide_t'(max_bound) << i), 0);
+        if (h > prev) mask |= 1 << (l - i);
+        prev = h;
+      end
+      exponent = prev;
+      return mask;
     endfunction
 
     function void template_job();
@@ -546,28 +643,104 @@ package mdt_ref_pkg;
       tpl_w1 = 0;
       tpl_w2 = 0;
       tpl_len = 0;
+      tpl_cmax = 0;
+      if (scale_auto) begin
+        tpl_shift = 0;
+        if (tpl_tmax > 0)
+          for (int e = 17; e >= 0; e--)
+          if ((tpl_tmax << e) <= MDT_SCALE_LIM) begin
+            tpl_shift = e;
+            break;
+          end
+        tpl_sum_bound = tpl_tsum << tpl_shift;
+        tpl_max_bound = tpl_tmax << tpl_shift;
+        tpl_fwd = forward_mask(l, tpl_sum_bound, tpl_max_bound, tpl_fwd_exp);
+      end else begin
+        tpl_shift = 2;
+        tpl_sum_bound = tpl_tsum << 2;
+        tpl_max_bound = tpl_tmax << 2;
+        tpl_fwd = int'(cfg.sfwd);
+        tpl_fwd_exp = popcount(int'(cfg.sfwd) & ((1 << l) - 1), l);
+      end
       for (int i = 0; i < n; i++) begin
         longint d;
         d = (i < MDT_TPL_LEN) ? longint'(tpl_commit[i]) : 0;
         tpl_w1 += d;
         tpl_w2 += d * d;
         if (d != 0) tpl_len = (i + 1 > 511) ? 511 : i + 1;
-        x[i].re   = sat_value(4 * d, MDT_DATA_W);
+        if ((d < 0 ? -d : d) > tpl_cmax) tpl_cmax = (d < 0) ? -d : d;
+        x[i].re   = sat_value(d <<< tpl_shift, MDT_DATA_W);
         x[i].im   = 0;
-        x[i].asat = sat_hit(4 * d, MDT_DATA_W);
+        x[i].asat = sat_hit(d <<< tpl_shift, MDT_DATA_W);
       end
-      x = forward_sdf(x, l, int'(cfg.sfwd));
+      x = forward_sdf(x, l, tpl_fwd);
       tpl_sat = 0;
+      tpl_peak = 0;
       for (int j = 0; j < n; j++) begin
+        longint mag;
         tpl_spec[j].re = x[j].re;
         tpl_spec[j].im = sat_value(-x[j].im, MDT_DATA_W);
         tpl_sat = tpl_sat | x[j].asat | sat_hit(-x[j].im, MDT_DATA_W);
+        mag = (tpl_spec[j].re < 0 ? -tpl_spec[j].re : tpl_spec[j].re) +
+            (tpl_spec[j].im < 0 ? -tpl_spec[j].im : tpl_spec[j].im);
+        if (mag > tpl_peak) tpl_peak = mag;
       end
       tpl_size  = n;
-      tpl_fwd   = int'(cfg.sfwd);
+      tpl_auto  = scale_auto;
       tpl_made  = 1;
       tpl_stale = 0;
       tpl_jobs++;
+    endfunction
+
+    // Sum bound S of channel c's data job. A is the channel's accepted count
+    // of this model, the events that pass rules 1 to 3 of Interface
+    // Specification 5.2. The model has no FIFO, so it equals the count of
+    // rule 4 only in frames without TDC drops.
+    function longint data_sum_bound(int c);
+      longint a, d1, d2, s;
+      a = (accepted[c] > 23'h7F_FFFF) ? 23'h7F_FFFF : accepted[c];
+      if (!cfg_first(cfg)) return 16 * a;
+      d1 = longint'(cfg.shots) - early[c];
+      d2 = (d1 - a > 0) ? d1 - a : 0;
+      s = ((16 * longint'(cfg.shots) * (log_upper(d1) - log_lower((d2 > 1) ? d2 : 1)) *
+            MDT_LN2_Q16) >> 24) + 1 + 2 * cfg_bins(cfg);
+      if (d2 == 0) s += MDT_DATA_FULL;
+      return s;
+    endfunction
+
+    // Halving plan, product shift and gain of channel c's data job
+    function void data_plan(int c);
+      int l, mask, fwd_exp, h, prev, base;
+      longint sum_bound;
+      wide_t prod, cross_term;
+      l = cfg_log2_bins(cfg);
+      mask = (1 << l) - 1;
+      if (!scale_auto) begin
+        fwd_plan[c] = int'(cfg.sfwd);
+        inv_plan[c] = int'(cfg.sinv);
+        xsp_shift[c] = int'(cfg.xshift) + 2;
+        gain[c] = l + 2 - 2 * popcount(int'(cfg.sfwd) & mask, l) - xsp_shift[c] -
+            popcount(int'(cfg.sinv) & mask, l);
+        return;
+      end
+      sum_bound = data_sum_bound(c);
+      fwd_plan[c] = forward_mask(l, sum_bound, MDT_DATA_FULL, fwd_exp);
+      prod = wide_t'(sum_bound) *
+          wide_min(wide_t'(tpl_sum_bound), wide_t'(tpl_peak) << tpl_fwd_exp);
+      cross_term = wide_min(
+          wide_t'(sum_bound) * wide_t'(tpl_max_bound),
+          wide_t'(MDT_DATA_FULL) * wide_t'(tpl_sum_bound)
+      );
+      base = fwd_exp + tpl_fwd_exp;
+      xsp_shift[c] = least_exp(prod, base);
+      inv_plan[c] = 0;
+      prev = 0;
+      for (int i = 1; i <= l; i++) begin
+        h = least_exp(wide_min(cross_term << l, prod << i), xsp_shift[c] + base);
+        if (h > prev) inv_plan[c] |= 1 << (i - 1);
+        prev = h;
+      end
+      gain[c] = l + tpl_shift - tpl_fwd_exp - fwd_exp - xsp_shift[c] - prev;
     endfunction
 
     function void correlate(int c);
@@ -575,32 +748,40 @@ package mdt_ref_pkg;
       block_t x;
       n = cfg_bins(cfg);
       l = cfg_log2_bins(cfg);
-      shift = int'(cfg.xshift) + 2;
       w1 = tpl_w1;
       w2 = tpl_w2;
       wlen = tpl_len;
-      gain_exp = l - 2 * popcount(int'(cfg.sfwd), l) - int'(cfg.xshift) -
-          popcount(int'(cfg.sinv), l);
+      cmax = tpl_cmax;
       asat[c] = 0;
+      gain[c] = 0;
       if (notpl) return;
+      data_plan(c);
+      shift = xsp_shift[c];
       x = new[n];
       for (int i = 0; i < n; i++) begin
         x[i].re   = pil[c][i];
         x[i].im   = 0;
         x[i].asat = pil_asat[c][i];
       end
-      x = forward_sdf(x, l, int'(cfg.sfwd));
+      x = forward_sdf(x, l, fwd_plan[c]);
       for (int j = 0; j < n; j++) begin
         longint pr, pi;
         pr = x[j].re * tpl_spec[j].re - x[j].im * tpl_spec[j].im;
         pi = x[j].re * tpl_spec[j].im + x[j].im * tpl_spec[j].re;
-        pr = (pr + (longint'(1) << (shift - 1))) >>> shift;
-        pi = (pi + (longint'(1) << (shift - 1))) >>> shift;
-        x[j].asat = x[j].asat | sat_hit(pr, MDT_DATA_W) | sat_hit(pi, MDT_DATA_W) | tpl_sat;
-        x[j].re = sat_value(pr, MDT_DATA_W);
-        x[j].im = sat_value(pi, MDT_DATA_W);
+        // kept to 1/8 LSB for the inverse transform
+        if (shift >= INV_FRAC) begin
+          pr = round_even(pr, shift - INV_FRAC);
+          pi = round_even(pi, shift - INV_FRAC);
+        end else begin
+          pr = pr <<< (INV_FRAC - shift);
+          pi = pi <<< (INV_FRAC - shift);
+        end
+        x[j].asat = x[j].asat | sat_hit(pr, INV_W) | sat_hit(pi, INV_W) | tpl_sat;
+        x[j].re   = sat_value(pr, INV_W);
+        x[j].im   = sat_value(pi, INV_W);
       end
-      x = inverse_sdf(x, l, int'(cfg.sinv));
+      gain_exp = gain[c];
+      x = inverse_sdf(x, l, inv_plan[c]);
       for (int k = 0; k < n; k++) begin
         corr[c][k] = int'(x[k].re);
         asat[c] |= x[k].asat;
@@ -612,48 +793,57 @@ package mdt_ref_pkg;
     // ========================================================================
     longint seg_sigma       [SEGMENTS];
     longint seg_thr         [SEGMENTS];
+    longint seg_den         [SEGMENTS];
     longint mean_term;
+    longint floor_term;
 
     // Exponents added to the mean and sigma terms. 0 follows the Peak
-    // Detection datasheet as written. The proposed correction (mean 4, sigma
-    // 2) gives the threshold of the Interface Specification, section 9, for
-    // bg in counts and a correlation of U12.4 data. Only the self-test sets
-    // them.
+    // Detection datasheet. Only the self-test sets them.
     int     mean_exp_offset             = 0;
     int     sigma_exp_offset            = 0;
 
+    // Mean, sigma and floor with 8 fraction bits, per Peak Detection
+    // datasheet section 3.3 and 3.4
     function void thresholds(int c);
-      longint m, p, r, f, sg, t;
-      int x, y;
+      longint m, p, r, f, sg, t, floor_int;
+      int x, y, e;
       longint unsigned r0;
+      e         = gain[c];
       m         = bg[c] * w1;
-      mean_term = sat_value(scale_pow2(m, gain_exp + 4 + mean_exp_offset), 36);
+      mean_term = sat_value(scale_pow2(m, e + 4 + mean_exp_offset), 28);
       p         = bg[c] * w2;
       x         = 0;
       while (p >= (longint'(1) << (28 + 2 * x))) x++;
       r0 = isqrt(longint'(p) >> (2 * x));
-      y  = x + gain_exp + sigma_exp_offset;
+      y = x + e + sigma_exp_offset;
+      floor_term = (pk_min == 0 || cmax == 0) ? 0 : scale_pow2(longint'(pk_min) * cmax, e + 12);
+      if (floor_term > 28'hFFF_FFFF) floor_term = 28'hFFF_FFFF;
+      floor_int = floor_term >>> 8;
+      if (floor_int > DATA_MAX) floor_int = DATA_MAX;
       for (int s = 0; s < SEGMENTS; s++) begin
         if (dseg[c][s] > 0) r = (longint'(cfg.shots) << 16) / dseg[c][s];
         else r = (longint'(1) << 28) - 1;
         f  = isqrt(r);
         sg = scale_pow2(longint'(r0) * f, y);
-        if (sg > 64'hFFFF_FFFF) sg = 64'hFFFF_FFFF;
+        if (sg > 28'hFFF_FFFF) sg = 28'hFFF_FFFF;
         if (sg < 0) sg = 0;
         seg_sigma[s] = sg;
         t = (mean_term + ((longint'(cfg.pkk) * sg) >>> 4)) >>> 8;
         seg_thr[s] = sat_value(t, MDT_DATA_W);
+        if (pk_min > 0 && floor_int > seg_thr[s]) seg_thr[s] = floor_int;
+        seg_den[s] = (floor_term > sg) ? floor_term : sg;
       end
     endfunction
 
-    function logic [127:0] make_record(int c, int kind, int index, logic [7:0] flags, int snr,
-                                       int range, int amp);
+    function logic [127:0] make_record(int c, int kind, int index, logic [7:0] flags, int exponent,
+                                       int snr, int range, int amp);
       logic [127:0] r;
       r = '0;
       r[MDT_REC_TYPE_LSB+:4] = kind[3:0];
       r[MDT_REC_CHAN_LSB+:4] = c[3:0];
       r[MDT_REC_INDEX_LSB+:2] = index[1:0];
       r[MDT_REC_FLAGS_LSB+:8] = flags;
+      r[MDT_REC_GAIN_LSB+:MDT_GAIN_W] = exponent[MDT_GAIN_W-1:0];
       r[MDT_REC_FRAME_LSB+:16] = frame_no[15:0];
       r[MDT_REC_SNR_LSB+:16] = snr[15:0];
       r[MDT_REC_RANGE_LSB+:19] = range[18:0];
@@ -662,7 +852,7 @@ package mdt_ref_pkg;
     endfunction
 
     function void peaks(int c);
-      int n, l, wp, pending, count;
+      int n, l, wp;
       int cand[$];
       int echo_lag[$];
       logic [7:0] flags;
@@ -678,7 +868,7 @@ package mdt_ref_pkg;
       flags[MDT_RFLAG_NOTPL] = notpl;
       flags[MDT_RFLAG_NOBG] = nobg[c];
       if (notpl || nobg[c]) begin
-        expect_recs[c].push_back(make_record(c, MDT_REC_TYPE_NONE, 0, flags, 0, 0, 0));
+        expect_recs[c].push_back(make_record(c, MDT_REC_TYPE_NONE, 0, flags, 0, 0, 0, 0));
         return;
       end
 
@@ -694,23 +884,21 @@ package mdt_ref_pkg;
         cand.push_back(k);
       end
 
-      // separation in stream order
-      pending = -1;
-      count   = 0;
+      // separation over every pair of candidates: the smaller goes, and of
+      // two equal ones the later
       foreach (cand[i]) begin
-        int k;
-        k = cand[i];
-        if (count == 4) break;
-        if (pending < 0) pending = k;
-        else if (k - pending < int'(cfg.pksep)) begin
-          if (corr[c][k] > corr[c][pending]) pending = k;
-        end else begin
-          echo_lag.push_back(pending);
-          count++;
-          pending = (count < 4) ? k : -1;
+        bit removed;
+        removed = 0;
+        foreach (cand[j]) begin
+          if (j == i || cand[j] <= cand[i] - int'(cfg.pksep) ||
+              cand[j] >= cand[i] + int'(cfg.pksep))
+            continue;
+          if (corr[c][cand[j]] > corr[c][cand[i]] ||
+              (corr[c][cand[j]] == corr[c][cand[i]] && j < i))
+            removed = 1;
         end
+        if (!removed && echo_lag.size() < 4) echo_lag.push_back(cand[i]);
       end
-      if (pending >= 0 && count < 4) echo_lag.push_back(pending);
 
       foreach (echo_lag[i]) begin
         int k, offset, snr, seg, q;
@@ -732,16 +920,16 @@ package mdt_ref_pkg;
         seg = ((k + wp - 1 < n - 1) ? k + wp - 1 : n - 1) >> (l - 4);
         num = 256 * c0 - mean_term;
         if (num <= 0) snr = 0;
-        else if (num >= 256 * seg_sigma[seg]) snr = 65535;
-        else snr = int'((256 * num) / seg_sigma[seg]);
+        else if (num >= 256 * seg_den[seg]) snr = 65535;
+        else snr = int'((256 * num) / seg_den[seg]);
         eflags = flags;
         eflags[MDT_RFLAG_EDGE] = at_edge;
-        expect_recs[c].push_back(make_record(
-                                 c, MDT_REC_TYPE_ECHO, i, eflags, snr, 256 * k + offset, int'(c0)));
+        expect_recs[c].push_back(
+            make_record(c, MDT_REC_TYPE_ECHO, i, eflags, gain[c], snr, 256 * k + offset, int'(c0)));
         echoes_total++;
       end
       if (echo_lag.size() == 0)
-        expect_recs[c].push_back(make_record(c, MDT_REC_TYPE_NONE, 0, flags, 0, 0, 0));
+        expect_recs[c].push_back(make_record(c, MDT_REC_TYPE_NONE, 0, flags, 0, 0, 0, 0));
     endfunction
 
     // ========================================================================

@@ -713,6 +713,7 @@ module tb_dv_selftest;
     cfg.lat = 10;
     cfg.chen = 16'h0005;
     cfg.fshift = 2;
+    cfg.pkmin = 0;
     for (int j = 0; j < 16; j++) cfg = cfg_with_coef(cfg, j, (j < 4) ? 100 : ((j == 15) ? -7 : 0));
     model.frame_begin(cfg, 6, 24);
     for (int s = 0; s < 4; s++) begin
@@ -760,15 +761,16 @@ module tb_dv_selftest;
       dv_fail("model filter saturation");
     if (model.bg[0] != 0 || model.nobg[0]) dv_fail("model background ch0");
 
-    // Zero background gives a zero threshold. Channel 0 peaks at lag 0
+    // Zero background and no floor give a zero threshold, and the records
+    // carry the gain -CFG_FIR_SHIFT. Channel 0 peaks at lag 0
     // (edge), 50 (offset -128) and 255 (edge, last lag); channel 2 at 20.
     if (model.expect_recs[0].size() != 3 || model.expect_recs[2].size() != 1 ||
         model.total_records != 4)
       dv_fail("model echo count on the handmade frame");
-    recs.push_back(hand_record(0, 1, 0, 8'h01, 65535, 0, 800, 6));
-    recs.push_back(hand_record(2, 1, 0, 8'h0A, 65535, 4992, 131071, 6));
-    recs.push_back(hand_record(0, 1, 1, 8'h00, 65535, 12672, 400, 6));
-    recs.push_back(hand_record(0, 1, 2, 8'h01, 65535, 65280, 400, 6));
+    recs.push_back(hand_record(0, 1, 0, 8'h01, 65535, 0, 800, 6, -2));
+    recs.push_back(hand_record(2, 1, 0, 8'h0A, 65535, 4992, 131071, 6, -2));
+    recs.push_back(hand_record(0, 1, 1, 8'h00, 65535, 12672, 400, 6, -2));
+    recs.push_back(hand_record(0, 1, 2, 8'h01, 65535, 65280, 400, 6, -2));
     frame_rec = '0;
     frame_rec[3:0] = MDT_REC_TYPE_FRAME;
     frame_rec[MDT_FREC_COUNT_LSB+:7] = 4;
@@ -859,23 +861,24 @@ module tb_dv_selftest;
     if (!model.clamp[0] || model.clamp_bin[0] != 0 || model.first_dead[0] != 1 ||
         !model.nobg[0] || model.expect_recs[0].size() != 1 ||
         model.expect_recs[0][0] != hand_record(
-            0, 2, 0, 8'h2C, 0, 0, 0, 8
+            0, 2, 0, 8'h2C, 0, 0, 0, 8, 0
         ))
       dv_fail("model clamp on bin 0");
   endtask
 
   function automatic logic [127:0] hand_record(int c, int kind, int index, logic [7:0] flags,
-                                               int snr, int range, int amp, int frame);
+                                               int snr, int range, int amp, int frame, int gain);
     logic [127:0] r;
     r = '0;
     r[3:0] = kind[3:0];
     r[7:4] = c[3:0];
     r[9:8] = index[1:0];
     r[MDT_REC_FLAGS_LSB+:8] = flags;
+    if (kind == MDT_REC_TYPE_ECHO) r[MDT_REC_GAIN_LSB+:MDT_GAIN_W] = gain[MDT_GAIN_W-1:0];
     r[MDT_REC_FRAME_LSB+:16] = frame[15:0];
-    r[MDT_REC_SNR_LSB+:16] = snr[15:0];
+    r[MDT_REC_SNR_LSB+:16]   = snr[15:0];
     r[MDT_REC_RANGE_LSB+:19] = range[18:0];
-    r[MDT_REC_AMP_LSB+:18] = amp[17:0];
+    r[MDT_REC_AMP_LSB+:18]   = amp[17:0];
     return r;
   endfunction
 
@@ -900,6 +903,7 @@ module tb_dv_selftest;
       cfg.mode = 3'b001;
       cfg.chen = 16'h0001;
       cfg.shots = 1;
+      cfg.scale_auto = 0;
       cfg.sfwd = 11'h5FF;
       cfg.sinv = 11'h180;
       cfg.xshift = 11;

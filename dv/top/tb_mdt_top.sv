@@ -14,6 +14,9 @@ module tb_mdt_top;
 
   localparam NC = 16;
   localparam RING_BASE = 32'h8000_0000;
+  localparam TDC_LAT_MAX = 184;
+  localparam BURST_EVENTS = 48;
+  localparam logic [11:0] SFWD_RESET = {MDT_RST_AUTO, MDT_RST_SFWD};
 
   // ==========================================================================
   // Clock, reset, DUT ports
@@ -238,16 +241,22 @@ module tb_mdt_top;
   int                float_fd = 0;
   string             float_path;
   string             stim_path;
-  logic      [127:0] pending_recs       [ $];
-  mdt_evt_t          ev_store           [ $];
-  mdt_shot_t         shot_by_id         [int];
-  int                fire_cycle_of      [int];
-  int                last_oog           [NC];
-  int                last_accepted      [NC];
+  logic      [127:0] pending_recs              [ $];
+  mdt_evt_t          ev_store                  [ $];
+  mdt_shot_t         shot_by_id                [int];
+  int                fire_cycle_of             [int];
+  int                last_oog                  [NC];
+  int                last_accepted             [NC];
   int                history_start = 0;
   int                clamp_records = 0;
   int                nobg_records = 0;
   int                asat_records = 0;
+  int                hsat_records = 0;
+  logic      [ 11:0] reg_sfwd = SFWD_RESET;
+  logic      [  7:0] reg_pkmin = MDT_RST_PKMIN;
+  int                tpl_from_q                [ $];
+  int                tpl_data_q                [ $];
+  int                tpl_loads = 0;
 
   // ==========================================================================
   // Register access helpers
@@ -262,12 +271,16 @@ module tb_mdt_top;
     u_apb.wr(MDT_ADDR_CFG_TDC_LAT, cfg.lat);
     u_apb.wr(MDT_ADDR_CFG_CH_EN, cfg.chen);
     u_apb.wr(MDT_ADDR_CFG_SEED, cfg.seed);
-    u_apb.wr(MDT_ADDR_CFG_SFWD, cfg.sfwd);
+    if ({cfg.scale_auto, cfg.sfwd} != reg_sfwd)
+      u_apb.wr(MDT_ADDR_CFG_SFWD, {cfg.scale_auto, cfg.sfwd});
+    reg_sfwd = {cfg.scale_auto, cfg.sfwd};
     u_apb.wr(MDT_ADDR_CFG_SINV, cfg.sinv);
     u_apb.wr(MDT_ADDR_CFG_XSHIFT, cfg.xshift);
     u_apb.wr(MDT_ADDR_CFG_FSHIFT, cfg.fshift);
     u_apb.wr(MDT_ADDR_CFG_PK_K, cfg.pkk);
     u_apb.wr(MDT_ADDR_CFG_PK_SEP, cfg.pksep);
+    if (cfg.pkmin != reg_pkmin) u_apb.wr(MDT_ADDR_CFG_PK_MIN, cfg.pkmin);
+    reg_pkmin = cfg.pkmin;
     for (int j = 0; j < MDT_TAPS; j++) u_apb.wr(MDT_ADDR_FIR_COEF + 4 * j, cfg_coef(cfg, j));
     cfg_now = cfg;
     bfm_follow(cfg);
@@ -282,20 +295,69 @@ module tb_mdt_top;
     u_contract.lat_max   = u_tdc.lat_max;
   endtask
 
-  task automatic load_template(input int samples[MDT_TPL_LEN]);
-    u_apb.wr(MDT_ADDR_TPL_INDEX, 0);
-    for (int i = 0; i < MDT_TPL_LEN; i++) begin
-      u_apb.wr(MDT_ADDR_TPL_DATA, samples[i] & 32'hFFFF);
-      model.tpl_write(i, samples[i]);
-    end
+  // Template staging, written from TPL_INDEX on
+  task automatic tpl_stage(input int samples[MDT_TPL_LEN], input int from, input int upto);
+    if (from == 0) u_apb.wr(MDT_ADDR_TPL_INDEX, 0);
+    for (int i = from; i < upto; i++) u_apb.wr(MDT_ADDR_TPL_DATA, samples[i] & 32'hFFFF);
+  endtask
+
+  // An accepted LOAD_TPL. The model takes the new template when checking
+  // reaches the first frame prepared after it, because frames are modelled
+  // only when their frame record arrives.
+  task automatic tpl_commit(input int samples[MDT_TPL_LEN], input int first_frame);
     u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
-    model.tpl_load();
-    if (float_fd != 0) begin
+    tpl_from_q.push_back(first_frame);
+    for (int i = 0; i < MDT_TPL_LEN; i++) tpl_data_q.push_back(samples[i]);
+  endtask
+
+  task automatic load_template(input int samples[MDT_TPL_LEN]);
+    tpl_stage(samples, 0, MDT_TPL_LEN);
+    tpl_commit(samples, next_frame);
+  endtask
+
+  function automatic void tpl_apply(input int frame);
+    while (tpl_from_q.size() > 0 && tpl_from_q[0] <= frame) begin
       string line;
+      void'(tpl_from_q.pop_front());
       line = "TPL";
-      for (int i = 0; i < MDT_TPL_LEN; i++) line = {line, $sformatf(" %0d", samples[i])};
-      $fdisplay(float_fd, "%s", line);
+      for (int i = 0; i < MDT_TPL_LEN; i++) begin
+        int sample;
+        sample = tpl_data_q.pop_front();
+        model.tpl_write(i, sample);
+        line = {line, $sformatf(" %0d", sample)};
+      end
+      model.tpl_load();
+      tpl_loads++;
+      if (float_fd != 0) $fdisplay(float_fd, "%s", line);
     end
+  endfunction
+
+  function automatic void tpl_make(output int tpl[MDT_TPL_LEN], input int chips, input int high,
+                                   input int low, input longint seed);
+    mdt_rng gen;
+    gen = new(seed);
+    for (int i = 0; i < MDT_TPL_LEN; i++) tpl[i] = 0;
+    for (int i = 0; i < chips; i++) tpl[i] = (gen.below(2) == 1) ? high : low;
+    tpl[0] = high;
+    tpl[chips-1] = high;
+  endfunction
+
+  // Chips of random height, so that no two lags of the float correlation tie
+  function automatic void tpl_graded(output int tpl[MDT_TPL_LEN], input int chips,
+                                     input longint seed);
+    mdt_rng gen;
+    gen = new(seed);
+    for (int i = 0; i < MDT_TPL_LEN; i++) tpl[i] = 0;
+    for (int i = 0; i < chips; i++) tpl[i] = (gen.below(2) == 1) ? 1000 + gen.below(31768) : 0;
+    tpl[0] = 32767;
+    tpl[chips-1] = 20000;
+  endfunction
+
+  // Photons follow the chips of the template that are above zero
+  task automatic code_follow(input int tpl[MDT_TPL_LEN], input int chips, input int chip_lsb);
+    u_tdc.code_len      = chips;
+    u_tdc.code_chip_lsb = chip_lsb;
+    for (int i = 0; i < chips; i++) u_tdc.code_chip[i] = (tpl[i] > 0);
   endtask
 
   task automatic wait_sweep_done();
@@ -332,6 +394,10 @@ module tb_mdt_top;
     fire_cycle_of.delete();
     pending_recs.delete();
     model.reset();
+    tpl_from_q.delete();
+    tpl_data_q.delete();
+    reg_sfwd   = SFWD_RESET;
+    reg_pkmin  = MDT_RST_PKMIN;
     next_frame = 0;
     ring_tail  = 0;
     u_mem.slot_unread.delete();
@@ -396,6 +462,7 @@ module tb_mdt_top;
       else keep.push_back(pending_recs[i]);
     end
     pending_recs = keep;
+    tpl_apply(frame);
     model_frame(cfg_now, frame);
     model.check_channel_records(recs, 1);
     rec_offered += model.total_records + 1;
@@ -426,6 +493,7 @@ module tb_mdt_top;
     pending_recs = keep;
 
     // settings: the current ones, or during a change either set whole
+    tpl_apply(frame);
     use_cfg = cfg_now;
     if (cfg_changing) begin
       if (!cfg_new_seen) begin
@@ -441,6 +509,7 @@ module tb_mdt_top;
       if (use_cfg != cfg_old) cfg_new_seen = 1;
       $display("frame %0d uses the %s settings", frame, (use_cfg == cfg_old) ? "old" : "new");
     end
+    count_spec_job(use_cfg);
     model_frame(use_cfg, frame);
     model.check_records(recs, frame_rec, model.total_records - recs.size(), expect_tmo, drops_free);
     if (!allow_rec_drop && recs.size() != model.total_records)
@@ -459,6 +528,7 @@ module tb_mdt_top;
       clamp_records += recs[i][MDT_REC_FLAGS_LSB+MDT_RFLAG_CLAMP];
       nobg_records += recs[i][MDT_REC_FLAGS_LSB+MDT_RFLAG_NOBG];
       asat_records += recs[i][MDT_REC_FLAGS_LSB+MDT_RFLAG_ASAT];
+      hsat_records += recs[i][MDT_REC_FLAGS_LSB+MDT_RFLAG_HSAT];
     end
     sat_total += model.sat_bins;
     if (frame_rec[MDT_FREC_STALL_LSB+:16] != 0) stall_frames++;
@@ -722,42 +792,42 @@ module tb_mdt_top;
   // Cases
   // ==========================================================================
   // Random photon frames compared bit-exactly and against the float model
-  task automatic case_random(input int size, input bit first, input bit coded, input int frames);
+  task automatic case_random(input int size, input bit first, input bit coded, input int frames,
+                             input int pkmin, input bit float_on);
     mdt_cfg_t cfg;
+    int tpl[MDT_TPL_LEN];
     cfg = coded ? coded_cfg(size) : pulse_cfg(size, first);
-    float_open();
+    cfg.pkmin = pkmin[7:0];
+    if (float_on) float_open();
     configure(cfg);
     ring_default(1024);
     enable_irqs();
     if (coded) begin
-      int tpl[MDT_TPL_LEN];
       mdt_rng gen;
       gen = new(64'd77);
       for (int i = 0; i < MDT_TPL_LEN; i++)
       tpl[i] = (i < 64) ? ((gen.below(2) == 1) ? 8000 : 0) : 0;
       load_template(tpl);
     end
-    photons_default(cfg, first ? 0.25 : 2.0, first ? 5.0 : 200.0);
-    if (coded) begin
-      u_tdc.code_len      = 64;
-      u_tdc.code_chip_lsb = cfg_binw_lsb(cfg);
-      for (int i = 0; i < 64; i++) u_tdc.code_chip[i] = (model.tpl_commit[i] != 0);
-    end
+    // Echoes strong enough to reach SNR 10 against the detection floor
+    photons_default(cfg, first ? 1.0 : 6.0, first ? 5.0 : 200.0);
+    if (coded) code_follow(tpl, 64, cfg_binw_lsb(cfg));
     start_run();
     run_frames(frames);
     stop_and_drain();
     final_checks(frames_checked);
     check_irq(32'h3F);
-    float_check();
+    if (float_on) float_check();
   endtask
 
-  // One event per 4 cycles per channel in bursts of 4, all on one bin.
+  // One event per 4 cycles per channel in bursts of 4, all on one bin, as
+  // many as the largest CFG_TDC_LAT lets the TDC hold back (48 a shot).
   // Photons are placed for five frames, so that a frame still in flight at
   // STOP sees the same load.
   task automatic case_rate();
     mdt_cfg_t cfg;
     cfg        = pulse_cfg(MDT_SIZE_512, 0);
-    cfg.lat    = 255;
+    cfg.lat    = TDC_LAT_MAX;
     cfg.period = 400;
     cfg.shots  = 40;
     cfg.mode   = 3'b000;
@@ -766,20 +836,19 @@ module tb_mdt_top;
     u_tdc.clear_photons();
     u_tdc.directed = 1;
     u_tdc.last_mode = 2;
-    u_tdc.lat_max = 255;
-    u_contract.lat_max = 255;
     u_contract.check_rate = 1;
     for (int s = 0; s < 5 * 40; s++)
       for (int c = 0; c < NC; c++)
-        for (int k = 0; k < 60; k++)
+        for (int k = 0; k < BURST_EVENTS; k++)
           u_tdc.add_directed(s, c, int'(cfg.gate) + 2 * (100 + 7 * c), 16 * (k / 4) + (k % 4) + 1);
     start_run();
     run_frames(3);
     stop_and_drain();
     final_checks(frames_checked);
     for (int c = 0; c < NC; c++)
-      if (last_accepted[c] != 40 * 60)
-        dv_fail($sformatf("rate case ch%0d: %0d accepted, %0d sent", c, last_accepted[c], 2400));
+      if (last_accepted[c] != 40 * BURST_EVENTS)
+        dv_fail($sformatf(
+                "rate case ch%0d: %0d accepted, %0d sent", c, last_accepted[c], 40 * BURST_EVENTS));
   endtask
 
   // Acquisition shorter than processing, last shot of every frame dark
@@ -1026,7 +1095,6 @@ module tb_mdt_top;
     if (frames_dropped == 0 && rec_offered == ring_total) dv_fail("ring_full case dropped nothing");
   endtask
 
-  // Short CODED frames must not hang
   // High ambient light and a strong near echo in FIRST_PHOTON: the armed
   // shots run out at the echo, so the clamp, dead bins and NOBG appear
   task automatic case_pileup();
@@ -1055,23 +1123,22 @@ module tb_mdt_top;
   task automatic case_saturate_coded();
     mdt_cfg_t cfg;
     int tpl[MDT_TPL_LEN];
-    cfg        = coded_cfg(MDT_SIZE_512);
-    cfg.lat    = 255;
-    cfg.period = 400;
-    cfg.shots  = 70;
-    cfg.mode   = 3'b001;
+    cfg            = coded_cfg(MDT_SIZE_512);
+    cfg.lat        = TDC_LAT_MAX;
+    cfg.period     = 400;
+    cfg.shots      = 90;
+    cfg.mode       = 3'b001;
+    cfg.scale_auto = 0;
     configure(cfg);
     ring_default(1024);
     for (int i = 0; i < MDT_TPL_LEN; i++) tpl[i] = (i < 32) ? 6000 : 0;
     load_template(tpl);
     u_tdc.clear_photons();
-    u_tdc.directed = 1;
+    u_tdc.directed  = 1;
     u_tdc.last_mode = 2;
-    u_tdc.lat_max = 255;
-    u_contract.lat_max = 255;
-    for (int s = 0; s < 4 * 70; s++)
+    for (int s = 0; s < 4 * 90; s++)
       for (int c = 0; c < NC; c++)
-        for (int k = 0; k < 60; k++)
+        for (int k = 0; k < BURST_EVENTS; k++)
           u_tdc.add_directed(s, c, int'(cfg.gate) + 2 * (50 + 9 * c), 16 * (k / 4) + (k % 4) + 1);
     start_run();
     run_frames(2);
@@ -1082,6 +1149,7 @@ module tb_mdt_top;
               "saturation case: %0d saturated bins, %0d ASAT records", sat_total, asat_records));
   endtask
 
+  // Short CODED frames must not hang
   task automatic case_coded_short();
     mdt_cfg_t cfg;
     int tpl[MDT_TPL_LEN];
@@ -1165,6 +1233,337 @@ module tb_mdt_top;
   endtask
 
   // ==========================================================================
+  // Transform scaling, detection floor and template buffer
+  // ==========================================================================
+  // Short shots at 1 LSB bins, so that 400-shot frames stay short
+  function automatic mdt_cfg_t coded_low_cfg(int size, bit first, bit auto_scale, int shots);
+    mdt_cfg_t cfg;
+    cfg            = coded_cfg(size);
+    cfg.binw       = MDT_BINW_1;
+    cfg.gate       = 200;
+    cfg.mode       = first ? 3'b111 : 3'b101;
+    cfg.shots      = shots[11:0];
+    cfg.period     = 64;
+    cfg.scale_auto = auto_scale;
+    return cfg;
+  endfunction
+
+  task automatic photons_coded(input mdt_cfg_t cfg, input int tpl[MDT_TPL_LEN], input int chips,
+                               input real echo_mean, input real ambient);
+    photons_default(cfg, echo_mean, ambient);
+    u_tdc.range_lsb    = int'(cfg.gate) + cfg_bins(cfg) * cfg_binw_lsb(cfg) + 200;
+    u_tdc.dead_lsb     = 4;
+    u_tdc.foreign_prob = 0.05;
+    code_follow(tpl, chips, cfg_binw_lsb(cfg));
+  endtask
+
+  task automatic wait_tpl_job(input bit level);
+    logic [31:0] v;
+    int polls;
+    polls = 0;
+    do begin
+      u_apb.rd(MDT_ADDR_STATUS, v);
+      polls++;
+      if (polls > 20000) dv_fail($sformatf("STATUS.TPL_JOB never reads %0d", level));
+    end while (v[MDT_STATUS_TPL_JOB] != level);
+  endtask
+
+  // CODED frames with the automatic or the register schedule. The float
+  // ranges are compared with the automatic schedule only. A negative high
+  // selects chips of random height.
+  task automatic case_coded_low(input int size, input bit first, input bit auto_scale,
+                                input int shots, input int frames, input int chips, input int high,
+                                input int low);
+    mdt_cfg_t cfg;
+    int tpl[MDT_TPL_LEN];
+    cfg = coded_low_cfg(size, first, auto_scale, shots);
+    if (auto_scale) float_open();
+    configure(cfg);
+    ring_default(1024);
+    enable_irqs();
+    if (high < 0) tpl_graded(tpl, chips, 64'd2000 + 64'(size));
+    else tpl_make(tpl, chips, high, low, 64'd1000 + 64'(size));
+    load_template(tpl);
+    if (shots >= 400) photons_coded(cfg, tpl, chips, first ? 0.6 : 1.0, first ? 0.5 : 2.0);
+    else photons_coded(cfg, tpl, chips, 1.0, 3.0);
+    start_run();
+    run_frames(frames);
+    stop_and_drain();
+    final_checks(frames_checked);
+    check_irq(32'h3F);
+    if (auto_scale && asat_records != 0)
+      dv_fail($sformatf("%0d ASAT records with the automatic schedule", asat_records));
+    if (auto_scale) float_check();
+  endtask
+
+  // One channel with every event on bin 0 (saturating) and fifteen random
+  // channels at the TDC rate limit, with a 4-sample and a 256-sample template
+  task automatic case_coded_mixed();
+    mdt_cfg_t cfg;
+    int tpl[MDT_TPL_LEN];
+    mdt_rng gen;
+    cfg        = coded_cfg(MDT_SIZE_2048);
+    cfg.binw   = MDT_BINW_8;
+    cfg.gate   = 100;
+    cfg.mode   = 3'b001;
+    cfg.shots  = 100;
+    cfg.period = 400;
+    cfg.lat    = TDC_LAT_MAX;
+    configure(cfg);
+    ring_default(1024);
+    u_tdc.clear_photons();
+    u_tdc.directed         = 0;
+    u_tdc.range_lsb        = int'(cfg.gate) + cfg_bins(cfg) * cfg_binw_lsb(cfg);
+    u_tdc.dead_lsb         = 0;
+    u_tdc.rate_limit       = 1;
+    u_tdc.last_mode        = 0;
+    u_tdc.code_chip_lsb    = 1;
+    u_tdc.echo_mean[0][0]  = 80.0;
+    u_tdc.echo_pos[0][0]   = int'(cfg.gate);
+    u_tdc.echo_sigma[0][0] = 0.0;
+    for (int c = 1; c < NC; c++) u_tdc.ambient[c] = 60.0;
+
+    for (int i = 0; i < MDT_TPL_LEN; i++) tpl[i] = 0;
+    tpl[0] = 30000;
+    tpl[1] = -20000;
+    tpl[2] = 12000;
+    tpl[3] = 32767;
+    load_template(tpl);
+    start_run();
+    run_frames(2);
+    stop_and_drain();
+
+    gen = new(64'd4242);
+    for (int i = 0; i < MDT_TPL_LEN; i++) tpl[i] = gen.below(65536) - 32768;
+    load_template(tpl);
+    start_run();
+    run_frames(2);
+    stop_and_drain();
+    final_checks(frames_checked);
+    if (asat_records != 0)
+      dv_fail($sformatf("%0d ASAT records with the automatic schedule", asat_records));
+    if (hsat_records == 0) dv_fail("the bin-0 channel never saturated");
+  endtask
+
+  // Template jobs seen on STATUS.TPL_JOB, and those the stale-spectrum rule
+  // asks for in the frames checked so far
+  bit    job_watch = 0;
+  int    job_edges = 0;
+  int    spec_jobs = 0;
+  string spec_key = "";
+
+  initial
+    forever begin
+      logic [31:0] v;
+      bit was_high;
+      wait (job_watch);
+      was_high = 0;
+      while (job_watch) begin
+        u_apb.rd(MDT_ADDR_STATUS, v);
+        if (v[MDT_STATUS_TPL_JOB] && !was_high) job_edges++;
+        was_high = v[MDT_STATUS_TPL_JOB];
+        @(negedge clk);
+      end
+    end
+
+  function automatic void count_spec_job(input mdt_cfg_t cfg);
+    string key;
+    int mask;
+    if (!cfg_coded(cfg) || tpl_loads == 0) return;
+    mask = cfg.scale_auto ? 0 : int'(cfg.sfwd);
+    key  = $sformatf("%0d %0d %0d %0d", tpl_loads, cfg.size, cfg.scale_auto, mask);
+    if (key != spec_key) spec_jobs++;
+    spec_key = key;
+  endfunction
+
+  // CFG_SCALE_FWD written while running, one write per change
+  task automatic switch_scale(input bit auto_scale, input int mask, input bit visible);
+    mdt_cfg_t next;
+    cfg_old         = cfg_now;
+    cfg_changing    = 1;
+    cfg_new_seen    = 0;
+    next            = cfg_now;
+    next.scale_auto = auto_scale;
+    next.sfwd       = mask[10:0];
+    u_apb.wr(MDT_ADDR_CFG_SFWD, {next.scale_auto, next.sfwd});
+    reg_sfwd = {next.scale_auto, next.sfwd};
+    cfg_now  = next;
+    run_frames(2);
+    if (visible && !cfg_new_seen)
+      dv_fail($sformatf("CFG_SCALE_FWD %03h never took effect", {next.scale_auto, next.sfwd}));
+  endtask
+
+  // AUTO toggled and the mask changed between CODED frames at one N
+  task automatic case_coded_switch();
+    mdt_cfg_t cfg;
+    int tpl[MDT_TPL_LEN];
+    cfg = coded_low_cfg(MDT_SIZE_512, 0, 1, 100);
+    configure(cfg);
+    ring_default(1024);
+    tpl_make(tpl, 32, 8000, 0, 64'd512);
+    load_template(tpl);
+    photons_coded(cfg, tpl, 32, 1.0, 3.0);
+    wait_tpl_job(0);
+    job_watch = 1;
+    start_run();
+    run_frames(2);
+    switch_scale(0, 11'h1FF, 1);
+    switch_scale(0, 11'h0F0, 1);
+    switch_scale(1, 11'h0F0, 1);
+    switch_scale(1, 11'h00F, 0);
+    stop_and_drain();
+    final_checks(frames_checked);
+    job_watch = 0;
+    repeat (8) @(negedge clk);
+    $display("template jobs: %0d seen on STATUS.TPL_JOB, %0d by the stale-spectrum rule",
+             job_edges, spec_jobs);
+    if (spec_jobs != 4)
+      dv_fail($sformatf("%0d settings for the template spectrum, 4 planned", spec_jobs));
+    if (job_edges != spec_jobs)
+      dv_fail($sformatf("%0d template jobs seen, %0d expected", job_edges, spec_jobs));
+  endtask
+
+  // FIRST_PHOTON CODED: every armed shot of the even channels used in the
+  // first segment, a coded echo on the odd channels
+  task automatic case_coded_first_used();
+    mdt_cfg_t cfg;
+    int tpl[MDT_TPL_LEN];
+    cfg      = coded_low_cfg(MDT_SIZE_512, 1, 1, 100);
+    cfg.mode = 3'b011;
+    configure(cfg);
+    ring_default(1024);
+    tpl_make(tpl, 32, 8000, 0, 64'd77);
+    load_template(tpl);
+    photons_coded(cfg, tpl, 32, 0.5, 1.0);
+    u_tdc.foreign_prob = 0.0;
+    for (int c = 0; c < NC; c += 2) begin
+      u_tdc.ambient[c]       = 0.0;
+      u_tdc.echo_mean[c][0]  = 20.0;
+      u_tdc.echo_pos[c][0]   = int'(cfg.gate);
+      u_tdc.echo_sigma[c][0] = 0.0;
+      u_tdc.echo_mean[c][1]  = 0.0;
+    end
+    start_run();
+    run_frames(3);
+    stop_and_drain();
+    final_checks(frames_checked);
+    if (asat_records != 0)
+      dv_fail($sformatf("%0d ASAT records with every armed shot used", asat_records));
+    if (clamp_records < 8 * frames_checked)
+      dv_fail($sformatf("%0d CLAMP records, the even channels should clamp", clamp_records));
+  endtask
+
+  // TPL_DATA and LOAD_TPL during the statistics scan and during a template
+  // job, then a LOAD_TPL that the next frame takes
+  task automatic case_tpl_busy();
+    mdt_cfg_t cfg;
+    logic [31:0] v;
+    int tpl_a[MDT_TPL_LEN];
+    int tpl_b[MDT_TPL_LEN];
+    int first_new;
+    cfg = coded_low_cfg(MDT_SIZE_1024, 0, 1, 200);
+    configure(cfg);
+    ring_default(1024);
+    tpl_make(tpl_a, 64, 8000, 0, 64'd21);
+    tpl_make(tpl_b, 48, 6000, -6000, 64'd22);
+    photons_coded(cfg, tpl_a, 64, 1.0, 3.0);
+
+    load_template(tpl_a);
+    u_apb.rd(MDT_ADDR_STATUS, v);
+    if (!v[MDT_STATUS_TPL_JOB]) dv_fail("STATUS.TPL_JOB low right after LOAD_TPL");
+    tpl_stage(tpl_b, 0, 5);
+    u_apb.wr_err(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+    u_apb.rd_check(MDT_ADDR_TPL_INDEX, 5, 32'hFFFF_FFFF);
+    u_apb.rd(MDT_ADDR_STATUS, v);
+    if (!v[MDT_STATUS_TPL_JOB]) dv_fail("statistics scan over before the LOAD_TPL attempt");
+    wait_tpl_job(0);
+
+    start_run();
+    wait_tpl_job(1);
+    tpl_stage(tpl_b, 5, 10);
+    u_apb.wr_err(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+    u_apb.rd_check(MDT_ADDR_TPL_INDEX, 10, 32'hFFFF_FFFF);
+    u_apb.rd(MDT_ADDR_STATUS, v);
+    if (!v[MDT_STATUS_TPL_JOB]) dv_fail("template job over before the LOAD_TPL attempt");
+    wait_tpl_job(0);
+
+    tpl_stage(tpl_b, 10, MDT_TPL_LEN);
+    first_new = (u_laser.fires - 1) / int'(cfg.shots) + 1;
+    tpl_commit(tpl_b, first_new);
+    if (u_laser.fires > int'(cfg.shots) - 2)
+      dv_fail($sformatf("first frame at shot %0d when the template was loaded", u_laser.fires));
+    wait_tpl_job(1);
+    wait_tpl_job(0);
+    u_apb.rd_check(MDT_ADDR_TPL_INDEX, 0, 32'hFFFF_FFFF);
+    run_frames(3);
+    stop_and_drain();
+    final_checks(frames_checked);
+    if (tpl_loads != 2) dv_fail($sformatf("%0d templates reached the model, 2 loaded", tpl_loads));
+  endtask
+
+  // Register limits and reset values of the new fields
+  task automatic case_regs();
+    bit err;
+    u_apb.rd_check(MDT_ADDR_CFG_SFWD, SFWD_RESET, 32'hFFFF_FFFF);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_MIN, MDT_RST_PKMIN, 32'hFFFF_FFFF);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_SEP, MDT_RST_PKSEP, 32'hFFFF_FFFF);
+    u_apb.rd_check(MDT_ADDR_CFG_TDC_LAT, MDT_RST_LAT, 32'hFFFF_FFFF);
+
+    u_apb.wr(MDT_ADDR_CFG_PK_SEP, 63);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_SEP, 63, 32'hFFFF_FFFF);
+    u_apb.wr_err(MDT_ADDR_CFG_PK_SEP, 64);
+    u_apb.wr_err(MDT_ADDR_CFG_PK_SEP, 0);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_SEP, 63, 32'hFFFF_FFFF);
+    u_apb.wr(MDT_ADDR_CFG_PK_SEP, 1);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_SEP, 1, 32'hFFFF_FFFF);
+
+    u_apb.wr(MDT_ADDR_CFG_TDC_LAT, TDC_LAT_MAX);
+    u_apb.rd_check(MDT_ADDR_CFG_TDC_LAT, TDC_LAT_MAX, 32'hFFFF_FFFF);
+    u_apb.wr_err(MDT_ADDR_CFG_TDC_LAT, TDC_LAT_MAX + 1);
+    u_apb.wr_err(MDT_ADDR_CFG_TDC_LAT, 255);
+    u_apb.rd_check(MDT_ADDR_CFG_TDC_LAT, TDC_LAT_MAX, 32'hFFFF_FFFF);
+    u_apb.wr(MDT_ADDR_CFG_TDC_LAT, 0);
+    u_apb.rd_check(MDT_ADDR_CFG_TDC_LAT, 0, 32'hFFFF_FFFF);
+
+    u_apb.wr(MDT_ADDR_CFG_PK_MIN, 0);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_MIN, 0, 32'hFFFF_FFFF);
+    u_apb.wr(MDT_ADDR_CFG_PK_MIN, 255);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_MIN, 255, 32'hFFFF_FFFF);
+    u_apb.wr_err(MDT_ADDR_CFG_PK_MIN, 256);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_MIN, 255, 32'hFFFF_FFFF);
+    u_apb.write(MDT_ADDR_CFG_PK_MIN, 32'h0000_1207, 4'b0001, err);
+    if (err) dv_fail("PSLVERR on a byte write of CFG_PK_MIN");
+    u_apb.rd_check(MDT_ADDR_CFG_PK_MIN, 7, 32'hFFFF_FFFF);
+
+    u_apb.wr(MDT_ADDR_CFG_SFWD, 32'h5FF);
+    u_apb.rd_check(MDT_ADDR_CFG_SFWD, 32'h5FF, 32'hFFFF_FFFF);
+    u_apb.wr(MDT_ADDR_CFG_SFWD, 32'hFFF);
+    u_apb.rd_check(MDT_ADDR_CFG_SFWD, 32'hFFF, 32'hFFFF_FFFF);
+    u_apb.wr_err(MDT_ADDR_CFG_SFWD, 32'h1000);
+    u_apb.rd_check(MDT_ADDR_CFG_SFWD, 32'hFFF, 32'hFFFF_FFFF);
+    u_apb.write(MDT_ADDR_CFG_SFWD, 32'h0, 4'b0010, err);
+    if (err) dv_fail("PSLVERR on a byte write of CFG_SCALE_FWD");
+    u_apb.rd_check(MDT_ADDR_CFG_SFWD, 32'h0FF, 32'hFFFF_FFFF);
+
+    // Requests queued together go out back to back, each access phase
+    // followed directly by the next setup phase
+    fork
+      u_apb.rd_check(MDT_ADDR_ID, MDT_ID_VALUE, 32'hFFFF_FFFF);
+      u_apb.rd_check(MDT_ADDR_CFG_PK_SEP, 1, 32'hFFFF_FFFF);
+      u_apb.rd_check(MDT_ADDR_CFG_TDC_LAT, 0, 32'hFFFF_FFFF);
+      u_apb.rd_check(MDT_ADDR_CFG_PK_MIN, 7, 32'hFFFF_FFFF);
+      u_apb.rd_check(MDT_ADDR_CFG_SFWD, 32'h0FF, 32'hFFFF_FFFF);
+    join
+
+    do_reset(5);
+    u_apb.rd_check(MDT_ADDR_CFG_SFWD, SFWD_RESET, 32'hFFFF_FFFF);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_MIN, MDT_RST_PKMIN, 32'hFFFF_FFFF);
+    u_apb.rd_check(MDT_ADDR_CFG_PK_SEP, MDT_RST_PKSEP, 32'hFFFF_FFFF);
+    u_apb.rd_check(MDT_ADDR_CFG_TDC_LAT, MDT_RST_LAT, 32'hFFFF_FFFF);
+    wait_sweep_done();
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   event case_go;
@@ -1197,9 +1596,50 @@ module tb_mdt_top;
   initial begin
     @(case_go);
     if (test_name == "pulse_multi_2048" || test_name == "pulse_multi_512" || test_name == "pulse_first_2048" || test_name == "pulse_first_512" || test_name == "coded_2048" || test_name == "coded_512") begin
-      case_random(rand_size, rand_first, rand_coded, rand_frames);
+      case_random(rand_size, rand_first, rand_coded, rand_frames, MDT_RST_PKMIN, 1);
       case_done = 1;
     end
+  end
+
+  initial begin
+    @(case_go);
+    if (test_name == "pulse_first_2048_floor_off") begin
+      case_random(MDT_SIZE_2048, 1, 0, 3, 0, 0);
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
+    case (test_name)
+      "coded_auto_2048_first": case_coded_low(MDT_SIZE_2048, 1, 1, 400, 2, 64, 12000, -12000);
+      "coded_auto_1024_multi": case_coded_low(MDT_SIZE_1024, 0, 1, 400, 2, 64, 20000, 0);
+      "coded_auto_512_first": case_coded_low(MDT_SIZE_512, 1, 1, 400, 3, 32, 1, 0);
+      "coded_auto_256_multi": case_coded_low(MDT_SIZE_256, 0, 1, 400, 3, 32, 32767, -32768);
+      "coded_auto_1024_graded": case_coded_low(MDT_SIZE_1024, 0, 1, 400, 2, 64, -1, 0);
+      "coded_mask_2048_multi": case_coded_low(MDT_SIZE_2048, 0, 0, 100, 2, 64, 8000, 0);
+      "coded_mask_1024_first": case_coded_low(MDT_SIZE_1024, 1, 0, 100, 2, 64, 8000, 0);
+      "coded_mask_512_multi": case_coded_low(MDT_SIZE_512, 0, 0, 100, 3, 32, 8000, 0);
+      "coded_mask_256_first": case_coded_low(MDT_SIZE_256, 1, 0, 100, 3, 32, 8000, 0);
+      default: ;
+    endcase
+    if (dv_contains(test_name, "coded_auto_") || dv_contains(test_name, "coded_mask_"))
+      case_done = 1;
+  end
+
+  initial begin
+    @(case_go);
+    case (test_name)
+      "coded_mixed_2048": case_coded_mixed();
+      "coded_switch_512": case_coded_switch();
+      "coded_first_used_512": case_coded_first_used();
+      "tpl_busy_1024": case_tpl_busy();
+      "regs_limits": case_regs();
+      default: ;
+    endcase
+    if (test_name inside {"coded_mixed_2048", "coded_switch_512", "coded_first_used_512",
+                          "tpl_busy_1024", "regs_limits"})
+      case_done = 1;
   end
 
   initial begin
@@ -1348,7 +1788,22 @@ module tb_mdt_top;
                             "shot_timeout",
                             "pileup",
                             "saturate_coded",
-                            "dark_tail_512"}))
+                            "dark_tail_512",
+                            "pulse_first_2048_floor_off",
+                            "coded_auto_2048_first",
+                            "coded_auto_1024_multi",
+                            "coded_auto_512_first",
+                            "coded_auto_256_multi",
+                            "coded_auto_1024_graded",
+                            "coded_mask_2048_multi",
+                            "coded_mask_1024_first",
+                            "coded_mask_512_multi",
+                            "coded_mask_256_first",
+                            "coded_mixed_2048",
+                            "coded_switch_512",
+                            "coded_first_used_512",
+                            "tpl_busy_1024",
+                            "regs_limits"}))
       dv_fail({"unknown case ", test_name});
   end
 

@@ -35,7 +35,11 @@ TOP_CASES := pulse_multi_2048 pulse_multi_512 pulse_first_2048 pulse_first_512 \
              coded_2048 coded_512 rate_burst dark_last_2048 dark_last_512 \
              foreign_late_2048 foreign_late_512 mode_switch stop reset_mid \
              corners_multi corners_first ring_full coded_short no_template \
-             axi_error shot_timeout pileup saturate_coded dark_tail_512
+             axi_error shot_timeout pileup saturate_coded dark_tail_512 \
+             coded_auto_2048_first coded_auto_1024_multi coded_auto_512_first \
+             coded_auto_256_multi coded_auto_1024_graded coded_mask_2048_multi coded_mask_1024_first \
+             coded_mask_512_multi coded_mask_256_first coded_mixed_2048 coded_switch_512 \
+             coded_first_used_512 tpl_busy_1024 pulse_first_2048_floor_off regs_limits
 TESTS += $(addprefix top.,$(TOP_CASES))
 
 # Latency on every frame of the cases with a memory that does not stall
