@@ -434,7 +434,9 @@ sqrt(b W2 S / D_s), F), so no SNR is reported from a sigma below the floor.
 
 Of two maxima closer than CFG_PK_SEP bins the smaller is removed, whether or
 not the larger survives, and of two equal ones the later is removed. The
-first four remaining maxima in range order are reported. CODED mode reports
+four largest remaining maxima are reported in range order, and of equal
+ones the nearer is kept, so a strong return is never crowded out by nearer
+sidelobes of a coded template. CODED mode reports
 no maximum above lag N - L (L the template length), and no maximum is
 reported whose filter window touches a dead bin. The range is refined by
 parabolic interpolation to 1/256 bin.
