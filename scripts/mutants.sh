@@ -3,6 +3,7 @@
 # mutants.sh : draw and run one-line RTL faults
 # ============================================================================
 # draw UNIT COUNT CLASS : append COUNT rows for UNIT (CLASS control or data)
+# relocate              : follow rows whose line moved, retire rows whose line is gone
 # run BUILD             : run every row of an enabled unit against its bench
 set -u
 table=dv/mutants/table.tsv
@@ -16,8 +17,8 @@ unit_files() {
     sch) echo rtl/mdt_sch.v rtl/mdt_sch_feed.v ;;
     pil) echo rtl/mdt_pil.v ;;
     fir) echo rtl/mdt_fir.v ;;
-    sdf) echo rtl/mdt_ffw.v rtl/mdt_fiv.v rtl/mdt_xsp.v rtl/mdt_sdf_bf.v rtl/mdt_sdf_tw.v ;;
-    pk) echo rtl/mdt_pk.v rtl/mdt_pk_thr.v ;;
+    sdf) echo rtl/mdt_ffw.v rtl/mdt_fiv.v rtl/mdt_xsp.v $(ls rtl/mdt_sdf_*.v | grep -v mdt_sdf_dly) ;;
+    pk) ls rtl/mdt_pk*.v ;;
     reg) echo rtl/mdt_reg.v ;;
     wr) echo rtl/mdt_wr.v ;;
     *) echo "unknown unit $1" >&2; exit 2 ;;
@@ -141,8 +142,48 @@ run() {
   [ $((survived + errors)) -eq 0 ]
 }
 
+# Rows whose line moved get the new file and line where the old text is
+# found exactly once among the unit's files; rows whose text is gone are
+# retired, as the table's rule allows
+relocate() {
+  local tmp
+  tmp=$(mktemp)
+  while IFS= read -r row; do
+    case $row in
+      \#*) printf '%s\n' "$row" >> "$tmp"; continue ;;
+    esac
+    IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
+    case $status in
+      retired*) printf '%s\n' "$row" >> "$tmp"; continue ;;
+    esac
+    if [ "$(sed -n "${line_no}p" "$file" 2> /dev/null)" = "$old_text" ]; then
+      printf '%s\n' "$row" >> "$tmp"
+      continue
+    fi
+    hits=$(for f in $(unit_files "$unit"); do
+      grep -nFx -- "$old_text" "$f" | sed "s|^|$f:|"
+    done)
+    count=$(printf '%s' "$hits" | grep -c .)
+    if [ "$count" -eq 1 ]; then
+      new_file=${hits%%:*}
+      rest=${hits#*:}
+      new_line=${rest%%:*}
+      echo "MOVED $id $file:$line_no -> $new_file:$new_line" >&2
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s' "$id" "$unit" "$class" "$new_file" "$new_line" \
+        "$old_text" "$new_text" "$target" >> "$tmp"
+      if [ -n "$status" ]; then printf '\t%s\n' "$status" >> "$tmp"; else printf '\n' >> "$tmp"; fi
+    else
+      echo "RETIRED $id $file:$line_no ($count matches)" >&2
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line_no" \
+        "$old_text" "$new_text" "$target" "retired: line rewritten by a later change" >> "$tmp"
+    fi
+  done < "$table"
+  mv "$tmp" "$table"
+}
+
 case ${1:-} in
   draw) shift; draw "$@" ;;
+  relocate) relocate ;;
   run) shift; run "${1:-build}" ;;
-  *) echo "usage: mutants.sh draw UNIT COUNT CLASS | run BUILD" >&2; exit 2 ;;
+  *) echo "usage: mutants.sh draw UNIT COUNT CLASS | relocate | run BUILD" >&2; exit 2 ;;
 esac

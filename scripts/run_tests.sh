@@ -3,6 +3,7 @@
 # run_tests.sh : run bench cases and count results
 # ============================================================================
 # Usage: run_tests.sh BUILD "KNOWN_FAILURES" bench.case ...
+# SEEDS (default SEED, default 1) lists the seeds every case runs with.
 # A case passes when its binary exits 0, prints "TEST PASSED" and never
 # prints "TEST FAILED". A listed known failure that fails is reported, not
 # counted. TEST_JOBS cases run at once.
@@ -20,20 +21,28 @@ run_case() {
   local exe log rc
   exe=$(ls "$build/$bench"/V* 2> /dev/null | head -1)
   log="$build/logs/$name.log"
+  rc=0
   if [ -z "$exe" ]; then
     echo "no binary for bench $bench" > "$log"
     rc=1
   else
-    cov_arg=""
-    [ -n "${COVERAGE_DIR:-}" ] && cov_arg="+verilator+coverage+file+${COVERAGE_DIR}/${name}.dat"
-    (cd "$build/$bench" && timeout "${TEST_TIMEOUT:-1200}" "./$(basename "$exe")" \
-      +verilator+rand+reset+2 +verilator+seed+"${SEED:-1}" +test="$case_name" $cov_arg) > "$log" 2>&1
-    rc=$?
-    if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-      rc=0
-    else
-      rc=1
-    fi
+    # Every seed changes the random initial state; the first seed's log keeps
+    # the plain name, later ones get the seed as a suffix
+    local seeds=${SEEDS:-${SEED:-1}}
+    local first_seed=${seeds%% *}
+    for seed in $seeds; do
+      seed_log=$log
+      [ "$seed" != "$first_seed" ] && seed_log="$build/logs/$name.seed$seed.log"
+      cov_arg=""
+      [ -n "${COVERAGE_DIR:-}" ] && cov_arg="+verilator+coverage+file+${COVERAGE_DIR}/${name}.seed${seed}.dat"
+      (cd "$build/$bench" && timeout "${TEST_TIMEOUT:-1200}" "./$(basename "$exe")" \
+        +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$case_name" $cov_arg) > "$seed_log" 2>&1
+      seed_rc=$?
+      if [ $seed_rc -ne 0 ] || ! grep -q "TEST PASSED" "$seed_log" || grep -q "TEST FAILED" "$seed_log"; then
+        rc=1
+        [ "$seed_log" != "$log" ] && cat "$seed_log" >> "$log"
+      fi
+    done
   fi
   if [[ "$known" == *" $name "* ]]; then
     if [ $rc -eq 0 ]; then echo "XPASS $name (listed as a known failure)"; else echo "XFAIL $name (known issue)"; fi
