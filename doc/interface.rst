@@ -142,6 +142,18 @@ to the end of the 16-bit range (655 cycles). The TDC cannot be stalled. An
 event of a channel after its last-of-shot and before the next fire is
 outside the contract and is discarded.
 
+When a shot times out (section 5.1), every channel that has not signalled
+last-of-shot still owes it. The channel's next ``tdc_last``, alone or with
+an event, is taken as the owed last-of-shot. It does not close the channel's
+current shot, and the events of the channel from the timeout up to and
+including that ``tdc_last`` belong to the timed-out shot and are discarded.
+They are counted nowhere (not in CH_RATE, CH_OOG, the drop counts or the
+early-shot counts). A channel that signals an owed last-of-shot during a
+shot and then times out on that shot owes nothing further, so a TDC that
+loses a last-of-shot costs its channel two timed-out shots, after which the
+channel is back in step. The owed state is kept across frames, STOP and RUN
+and is cleared by reset.
+
 5 Acquisition
 =============
 
@@ -153,6 +165,8 @@ shot is never fired before every enabled channel has signalled last-of-shot
 for the previous one. If an enabled channel has not signalled last-of-shot
 1,024 cycles after a fire, the shot is closed anyway: SHOT_TMO is raised,
 STAT_SHOT_TMO is incremented and the frame record's SHOT_TMO flag is set.
+A last-of-shot that arrives after its shot timed out never counts for a
+later shot (section 4.2).
 
 The frames alternate between histogram buffers 0 and 1. The settings of a
 frame are captured into a snapshot when the frame is prepared (section 6.1),
@@ -163,7 +177,8 @@ and the frame's acquisition and processing use only that snapshot.
 
 An event is taken into the histogram when a frame is acquiring, its channel
 is enabled in the frame's CFG_CH_EN, the sweep is over, the channel's shot is
-open, and the following rules keep it. N is CFG_BINS.
+open, the channel owes no last-of-shot (section 4.2), and the following rules
+keep it. N is CFG_BINS.
 
 1. FIRST_PHOTON mode: the first event of a shot uses up the shot, whatever
    its timestamp. Later events of that shot are discarded. MULTI_EVENT mode
@@ -245,6 +260,12 @@ stops preparation. The frame being acquired completes and is processed, and
 a frame already prepared still runs. STATUS.RUNNING is high from the accepted
 RUN to the STOP. STATUS.BUSY is high while any frame is prepared, acquiring
 or processing, or any record is queued or outstanding.
+
+STOP does not restart the shot period. The first shot of a frame, the first
+after a RUN included, is fired no earlier than the frame's CFG_PERIOD cycles
+after the previous fire, so a RUN within CFG_PERIOD of the last shot waits
+for the period, and shots never come closer than CFG_PERIOD whatever the
+sequence of commands.
 
 7 Records
 =========

@@ -96,6 +96,7 @@ passed on by every later stage (in a butterfly, the OR of both operands).
    input  [NC-1:0]            tdc_valid;        // top ports
    input  [NC*MDT_TS_W-1:0]   tdc_time;
    input  [NC-1:0]            tdc_last;
+   input  [NC-1:0]            seq_owed;         // channel owes the last-of-shot of a timed-out shot
    input                      seq_fire;         // pulse, laser strobe
    input                      seq_frame_start;  // pulse with the first fire of a frame
    input  [MDT_DITHER_W-1:0]  seq_dither;       // valid with seq_fire
@@ -169,6 +170,7 @@ write went three cycles earlier.
    output                     seq_shot_timeout; // pulse
    output                     seq_stall;        // pulse once per held frame
    output [MDT_STALL_W-1:0]   seq_stall_cycles; // held cycles of the frame, valid from seq_frame_start
+   output [NC-1:0]            seq_owed;         // to mdt_tdc, per channel, from the timeout to the owed last-of-shot
 
 4.4 mdt_sch
 -----------

@@ -24,7 +24,8 @@ module mdt_seq (
     seq_shots_done,
     seq_shot_timeout,
     seq_stall,
-    seq_stall_cycles
+    seq_stall_cycles,
+    seq_owed
 );
 
   parameter NUM_CHANNELS = 16;
@@ -62,6 +63,7 @@ module mdt_seq (
   output reg seq_shot_timeout;
   output reg seq_stall;
   output reg [MDT_STALL_W-1:0] seq_stall_cycles;
+  output reg [NC-1:0] seq_owed;
 
   // --------------------------------------------------------------------------
   // Snapshot fields of the pending frame
@@ -86,12 +88,26 @@ module mdt_seq (
   reg [MDT_PERIOD_W-1:0] seq_gap;
   reg [NC-1:0] seq_wait;
   reg [TIMER_W-1:0] seq_timer;
+  reg [NC-1:0] seq_paid;
   reg seq_held;
   reg [MDT_STALL_W-1:0] seq_stall_count;
 
+  // A channel whose shot timed out owes the TDC its late last-of-shot. That
+  // last is swallowed so it cannot close the shot fired after it, and
+  // mdt_tdc discards it with the events before it through seq_owed.
+  wire [NC-1:0] seq_last_owed = tdc_last & seq_owed;
+  wire [NC-1:0] seq_last_own = tdc_last & ~seq_owed;
+  wire [NC-1:0] seq_paid_now = seq_paid | seq_last_owed;
+
   wire seq_clear = ~|seq_wait;
-  wire [NC-1:0] seq_wait_next = seq_wait & ~tdc_last;
+  wire [NC-1:0] seq_wait_next = seq_wait & ~seq_last_own;
   wire seq_expire = (seq_timer == TIMER_LAST) & (|seq_wait_next);
+
+  // A channel that paid a debt during the shot and still times out is
+  // taken to have lost a last-of-shot, so it owes nothing new.
+  wire [NC-1:0] seq_owed_next = seq_expire ?
+      (seq_owed & ~seq_last_owed) | (seq_wait_next & ~seq_paid_now) :
+      seq_owed & ~seq_last_owed;
 
   // seq_gap counts cycles since the visible fire, starting at 1 in that
   // cycle, so a fire decided now is exactly seq_gap cycles after the last.
@@ -222,6 +238,23 @@ module mdt_seq (
         seq_timer <= {TIMER_W{1'b0}};
       end else if (seq_timer != TIMER_STOP) begin
         seq_timer <= seq_timer + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Owed last-of-shot after a timeout
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_owed <= {NC{1'b0}};
+      seq_paid <= {NC{1'b0}};
+    end else begin
+      seq_owed <= seq_owed_next;
+      if (seq_go) begin
+        seq_paid <= {NC{1'b0}};
+      end else begin
+        seq_paid <= seq_paid_now;
       end
     end
   end

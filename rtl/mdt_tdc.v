@@ -8,6 +8,7 @@ module mdt_tdc (
     tdc_valid,
     tdc_time,
     tdc_last,
+    seq_owed,
     seq_fire,
     seq_frame_start,
     seq_dither,
@@ -43,6 +44,7 @@ module mdt_tdc (
   input wire [NC*MDT_TS_W-1:0] tdc_time;
   input wire [NC-1:0] tdc_last;
 
+  input wire [NC-1:0] seq_owed;
   input wire seq_fire;
   input wire seq_frame_start;
   input wire [MDT_DITHER_W-1:0] seq_dither;
@@ -183,6 +185,7 @@ module mdt_tdc (
           .tdc_ch_valid(tdc_valid[chan]),
           .tdc_ch_time(tdc_time[chan*MDT_TS_W+:MDT_TS_W]),
           .tdc_ch_last(tdc_last[chan]),
+          .tdc_ch_owed(seq_owed[chan]),
           .tdc_take_en(tdc_take_en),
           .tdc_fire(tdc_fire),
           .tdc_fire_en(tdc_snap_chen[chan]),

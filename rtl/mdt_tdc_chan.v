@@ -8,6 +8,7 @@ module mdt_tdc_chan (
     tdc_ch_valid,
     tdc_ch_time,
     tdc_ch_last,
+    tdc_ch_owed,
     tdc_take_en,
     tdc_fire,
     tdc_fire_en,
@@ -41,6 +42,7 @@ module mdt_tdc_chan (
   input wire tdc_ch_valid;
   input wire [MDT_TS_W-1:0] tdc_ch_time;
   input wire tdc_ch_last;
+  input wire tdc_ch_owed;
 
   input wire tdc_take_en;
   input wire tdc_fire;
@@ -67,13 +69,17 @@ module mdt_tdc_chan (
   // --------------------------------------------------------------------------
   // Shot state
   // --------------------------------------------------------------------------
-  reg  tdc_used;
+  reg tdc_used;
 
-  wire tdc_take_s0 = tdc_ch_valid & tdc_ch_live & tdc_take_en & ~(tdc_shot_first & tdc_used);
+  // An owed last-of-shot and the events before it belong to a shot that
+  // timed out in mdt_seq. They neither close nor fill the open shot.
+  wire tdc_last_own = tdc_ch_last & ~tdc_ch_owed;
 
-  // A new fire closes whatever is left of the previous shot, so a shot whose
-  // last-of-shot timed out can never leak events into the next one.
-  assign tdc_ch_closing = tdc_ch_live & (tdc_ch_last | tdc_gate_last | tdc_fire);
+  wire tdc_take_s0 = tdc_ch_valid & tdc_ch_live & tdc_take_en & ~tdc_ch_owed &
+                     ~(tdc_shot_first & tdc_used);
+
+  // A new fire closes whatever is left of the previous shot
+  assign tdc_ch_closing = tdc_ch_live & (tdc_last_own | tdc_gate_last | tdc_fire);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

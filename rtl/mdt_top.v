@@ -132,6 +132,7 @@ module mdt_top (
   wire seq_shot_timeout;
   wire seq_stall;
   wire [MDT_STALL_W-1:0] seq_stall_cycles;
+  wire [NC-1:0] seq_owed;
 
   wire [NC-1:0] tdc_hst_valid;
   wire [NC*MDT_EVT_W-1:0] tdc_hst_data;
@@ -277,7 +278,8 @@ module mdt_top (
       .seq_shots_done  (seq_shots_done),
       .seq_shot_timeout(seq_shot_timeout),
       .seq_stall       (seq_stall),
-      .seq_stall_cycles(seq_stall_cycles)
+      .seq_stall_cycles(seq_stall_cycles),
+      .seq_owed        (seq_owed)
   );
 
   mdt_tdc #(
@@ -288,6 +290,7 @@ module mdt_top (
       .tdc_valid       (tdc_valid),
       .tdc_time        (tdc_time),
       .tdc_last        (tdc_last),
+      .seq_owed        (seq_owed),
       .seq_fire        (seq_fire),
       .seq_frame_start (seq_frame_start),
       .seq_dither      (seq_dither),

@@ -34,13 +34,17 @@ An event is taken when all of the following hold in its cycle:
 
 * the channel's shot is open (after the fire, not past the gate end, no
   last-of-shot in an earlier cycle of the shot),
+* the channel owes no last-of-shot (``seq_owed[c]`` low, section 3.3),
 * ``seq_acq`` is high and ``hst_sweep_busy`` is low,
 * in FIRST_PHOTON mode, no earlier event of the shot was taken.
 
 A last-of-shot closes the channel's shot after its own cycle, so an event
-carried with the last-of-shot is still taken. An event on a disabled
-channel, outside a frame, during the sweep or after its shot closed is
-discarded without a count.
+carried with the last-of-shot is still taken. A last-of-shot in a cycle with
+``seq_owed[c]`` high is the late one of a timed-out shot. It closes nothing,
+and the event that comes with it is discarded like every other event of the
+channel while ``seq_owed[c]`` is high. An event on a disabled channel,
+outside a frame, during the sweep, after its shot closed or while a
+last-of-shot is owed is discarded without a count.
 
 2.2 Gate end
 ------------
@@ -102,9 +106,10 @@ refuses a push while full.
 
 The fire of the frame's last shot (``seq_last_shot`` high at the fire)
 arms the frame with the enabled channels. The frame closes in the cycle C in
-which the last armed channel closes its last shot, by last-of-shot, gate
-end or a new fire. ``tdc_frame_closed`` pulses in cycle C + 6. By then every
-event of the frame is in its FIFO or counted as dropped. A late foreign
+which the last armed channel closes its last shot, by a last-of-shot that
+is not owed, gate end or a new fire. ``tdc_frame_closed`` pulses in cycle
+C + 6. By then every event of the frame is in its FIFO or counted as
+dropped. A late foreign
 photon and its last-of-shot at the end of the 16-bit TDC range therefore do
 not delay the close beyond the gate end.
 
@@ -163,6 +168,9 @@ the period of the new frame's snapshot counted from the previous fire. A
 fire after RUN uses the new seed. The cycle counter since the last fire
 starts saturated after reset, so the first fire after reset is immediate.
 It is not cleared by RUN, so the period also holds across STOP and RUN.
+With the previous fire in cycle L and a RUN in cycle R, and the new frame
+pending and admitted from cycle R, the first fire of the new frame comes in
+cycle max(L + CFG_PERIOD, R + 2).
 
 The frame's CFG_SHOTS, CFG_PERIOD, CFG_CH_EN and DITHER are copied from
 ``sch_acq_snap`` at the first fire. ``seq_acq`` and ``seq_buf`` rise with
@@ -189,6 +197,16 @@ for a fire in cycle P. Otherwise ``seq_shot_timeout`` pulses in cycle
 P + 1024 and the shot is clear from that cycle, so the next fire can come in
 cycle P + 1025.
 
+Every channel still waiting at the timeout owes its last-of-shot, and
+``seq_owed[c]`` is high from cycle P + 1024. The next last-of-shot of the
+channel pays the debt. It counts for no shot, and ``seq_owed[c]`` falls in
+the following cycle. A channel that paid a debt during a shot and still
+times out on that shot owes nothing new, because the last-of-shot it paid
+with was most likely its own. A TDC that loses one last-of-shot
+therefore costs its channel two timed-out shots, and the channel is back in
+step from the third. The owed state is kept across frames, STOP and RUN and
+is cleared only by reset.
+
 3.4 Admission hold
 ------------------
 
@@ -201,6 +219,9 @@ is not held.
 
 4 Interface with mdt_sch
 ========================
+
+``seq_owed`` of ``mdt_seq`` drives the port of the same name of ``mdt_tdc``,
+so both units take exactly the same last-of-shot as the owed one.
 
 ``mdt_seq`` reads the pending frame's settings from ``sch_acq_snap`` while
 ``seq_acq`` is low, and ``mdt_tdc`` reads the acquiring frame's settings at
@@ -270,6 +291,12 @@ tdc.accepted         accepted counts of three channels preset to 2^23 - 31,
                      2^23 - 1 and 2^23 - 251 through the hierarchy in a quiet
                      part of a frame, then 40 events per shot: saturation,
                      the other buffer untouched, clear at the next frame
+tdc.late_last        one-shot frames; channel 5 or every channel owes the
+                     last-of-shot of the first frame, which comes 1 or 500
+                     cycles after the next fire or never; FIRST_PHOTON and
+                     MULTI_EVENT; accepted counts and CH_RATE per frame: the
+                     events before and with the owed last-of-shot are
+                     discarded, later ones counted, the third frame normal
 seq.period           spacing at CFG_PERIOD 37 and 1,000
 seq.shots            CFG_SHOTS 1, 2, 7 and 3 on alternating buffers
 seq.lfsr             300 dithered fires against a reference LFSR, its period
@@ -283,6 +310,12 @@ seq.admit            admission hold, stall pulse and held cycles, hold inside
 seq.reset            reset in mid-frame, RUN and fire in the first cycle after
                      reset
 seq.random           random settings, admission and missing last-of-shot
+seq.run_period       RUN 1, CFG_PERIOD - 1, CFG_PERIOD and 2 CFG_PERIOD
+                     cycles after the last fire, first fire exactly in cycle
+                     max(L + CFG_PERIOD, R + 2)
+seq.late_last        last-of-shot of one channel or of all channels 1 or 500
+                     cycles after the next fire, or never: spacing of the next
+                     two shots, timeouts (1, 1, 2) and ``seq_owed``
 ==================== ==========================================================
 
 The accepted counts are compared in every case, so drops (tdc.fifo_full,
@@ -296,15 +329,27 @@ The checkers assert that every accepted count steps only by a FIFO write of
 its own tag or by its clear, that no kept event is lost at a full FIFO
 without a drop pulse, that no write happens while full, that every written event carries
 the tag of a frame that has started and not yet closed, that fires keep
-CFG_PERIOD and never come while a last-of-shot is outstanding, and that a
-timeout comes exactly 1,024 cycles after its fire.
+CFG_PERIOD and never come while a last-of-shot is outstanding, that a
+timeout comes exactly 1,024 cycles after its fire, that ``seq_owed`` follows
+the owed-last-of-shot rule of section 3.3 (``a_owed``), and that no event
+offered while ``seq_owed[c]`` is high reaches the FIFO
+(``a_owed_discard``).
+
+The ``mdt_seq`` responder of the bench gives each channel's last-of-shot in
+shot order, as a TDC does, so a late one delays the following ones. With
+the owed rule in place, seq.timeout expects one further timeout at the start
+of its second frame, from the debt that the first frame leaves.
 
 7 Limitations
 =============
 
-* A last-of-shot that arrives after its shot timed out is taken as the
-  last-of-shot of the following shot, because the TDC port carries no shot
-  ID. The following shot then closes early in ``mdt_tdc``.
+* The TDC port carries no shot ID, so the owed-last-of-shot rule relies on
+  the TDC giving exactly one last-of-shot per shot. A TDC that gives two for
+  one shot closes the following shot early, and one that loses one costs two
+  shots (section 3.3).
+* A last-of-shot in the cycle of a fire that is not owed counts for the new
+  shot in ``mdt_seq`` but leaves the new shot open in ``mdt_tdc`` until its
+  gate end. The TDC contract excludes such a last-of-shot.
 * CFG_TDC_LAT is limited to 184 by the register file, which keeps the gate
   end inside the shot timeout. ``mdt_tdc`` itself takes any 8-bit value
   (the bench uses 255). Above 184 the gate end could lie past the timeout,

@@ -218,8 +218,23 @@ frame record arrives the hold notes how many records of each lane queue are
 ahead of it, including records offered in the same cycle. Only those
 records may pass it, after which it enters the FIFO ahead of any later
 lane record. A frame record that arrives while an earlier one is still held
-is dropped. This cannot happen with ``mdt_sch``, whose frame records are
-many thousands of cycles apart.
+is dropped.
+
+This drop cannot happen with ``mdt_sch`` while the record FIFO has room.
+At most 8 lane records can be ahead of a held frame record, so the hold is
+empty again within 9 cycles of the frame record's arrival. ``mdt_sch``
+offers consecutive frame records at least one channel job apart (N >= 256
+cycles), because the jobs of a frame start only after the lanes have
+finished the previous frame. Only a record FIFO that stays full behind
+stalled AXI writes can keep a frame record held long enough. If a second
+frame record were dropped, STAT_REC_DROP would count it and REC_DROP would
+be raised, but its frame would get no FRAME_DONE and the ring would hold the
+frame's channel records with no frame record behind them. The next frame
+record would count only its own frame's records. The assertion
+``a_frame_kept`` of ``mdt_wr_chk`` checks at the top level that a frame
+record is dropped on arrival only after the record FIFO was full while the
+previous one was held, and ``a_frame_head_kept`` that a frame record is
+dropped at the FIFO head only when the ring is full.
 
 ``mdt_wr`` fills in the frame record's count and REC_DROP fields. The count
 is the number of lane records offered since the previous frame record, up
@@ -347,6 +362,12 @@ reset_mid       reset in mid-traffic, nothing issued in reset, a stale
                 response ignored, clean traffic after
 random          six phases with random ring, stalls, errors and traffic
 =============== =============================================================
+
+The writer bench offers frame records as close as one cycle apart to
+exercise the drop behind a held frame record (two in each of several
+phases), so it is built with ``MDT_WR_FRAMES_UNSPACED`` and runs without
+``a_frame_kept``. The top-level bench runs it. Built without that define,
+wr.wrap4k fails on ``a_frame_kept``, as it should.
 
 At the end of every phase the bench checks that each record offered was
 written once or dropped, that lane order and the frame record position are

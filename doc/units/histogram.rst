@@ -205,6 +205,8 @@ a_owner_port          no lane and engine access to one bank in one cycle
 a_pop_empty           no pop of an empty FIFO
 a_pop_sweep           no pop during the sweep
 a_bin_range           every FIFO head bin is below MAX_BINS (reduced builds)
+a_start_range         a readout of N bins starts on a bank whose counter
+                      model is zero at every bin from N up
 a_start_legal         a start only when idle or with ``hst_rd_last``
 a_start_size          no readout larger than the bank (reduced builds)
 a_start_drained       a start only on a drained buffer
@@ -220,6 +222,16 @@ a_port                no engine read and write in one cycle
 The counter model keeps 65,536 counts and a shadow of every bank word built
 from the bank port writes. Words where the two differ are counted
 incrementally, so the check costs a few operations per cycle.
+
+In the full build (MAX_BINS = 2,048) every 11-bit bin and every size code
+fits the bank, so a_bin_range and a_start_size could never fail there and
+are generated only in reduced builds. a_start_range is their full-build
+counterpart and runs in every build, in every ``hst`` case and in every
+top-level case. It catches a count above the frame's N, which the readout
+would never clear and a later frame with a larger N would read. It scans
+at most 1,792 model counts per readout start, which adds no noticeable run
+time. With a bench copy that sends one event in 500 to bin N, hst.random
+fails on a_start_range.
 
 6.3 Formal Proof
 ----------------

@@ -103,6 +103,7 @@ module mdt_hst_chk (
   int mismatch_now[NC];
   int mismatch_q[NC];
   bit read_error_q;
+  bit range_error_q;
 
   function automatic int word_index(int bank, int word);
     return bank * WORDS + word;
@@ -121,11 +122,13 @@ module mdt_hst_chk (
       end
       for (int chan = 0; chan < NC; chan++) mismatch_now[chan] = 2 * WORDS;
       for (int chan = 0; chan < NC; chan++) mismatch_q[chan] <= 2 * WORDS;
-      read_error_q <= 1'b0;
+      read_error_q  <= 1'b0;
+      range_error_q <= 1'b0;
     end else begin
       int touched_bank[$];
       int touched_word[$];
       bit read_error;
+      bit range_error;
       touched_bank.delete();
       touched_word.delete();
       read_error = 1'b0;
@@ -145,6 +148,25 @@ module mdt_hst_chk (
         end
       end
       read_error_q <= read_error;
+
+      // A readout of N bins clears only those, so no count may sit above them
+      range_error = 1'b0;
+      for (int lane = 0; lane < NL; lane++) begin
+        if (sch_rd_start[lane]) begin
+          int bank;
+          int read_bins;
+          bank = {sch_rd_chan[lane*MDT_CHAN_W+:MDT_CHAN_W], sch_rd_buf[lane]};
+          read_bins = 256 << sch_rd_size[lane*MDT_SIZE_W+:MDT_SIZE_W];
+          for (int bin = read_bins; bin < MAX_BINS; bin++) begin
+            if (model_count[bank*MAX_BINS+bin] != '0) begin
+              range_error = 1'b1;
+              $display("mdt_hst_chk: bank %0d read with %0d bins holds %0d counts in bin %0d",
+                       bank, read_bins, model_count[bank*MAX_BINS+bin], bin);
+            end
+          end
+        end
+      end
+      range_error_q <= range_error;
 
       // Bank writes
       for (int bank = 0; bank < NB; bank++) begin
@@ -196,6 +218,10 @@ module mdt_hst_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !read_error_q)
   else
     $error("TEST FAILED: mdt_hst_chk: readout found a word that differs from the accepted events");
+
+  a_start_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !range_error_q)
+  else $error("TEST FAILED: mdt_hst_chk: readout started on a bank with counts above its size");
 
   // ==========================================================================
   // Per channel

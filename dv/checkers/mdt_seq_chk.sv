@@ -2,51 +2,78 @@
 // mdt_seq_chk.sv : mdt_seq period, last-of-shot and pulse assertions
 // ============================================================================
 
-module mdt_seq_chk #(
-    parameter int NUM_CHANNELS = 16,
-    parameter int SNAP_W       = 332
-) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [NUM_CHANNELS-1:0] tdc_last,
-    input logic [      SNAP_W-1:0] sch_acq_snap,
-    input logic                    laser_fire,
-    input logic                    seq_fire,
-    input logic                    seq_frame_start,
-    input logic                    seq_acq,
-    input logic                    seq_last_shot,
-    input logic                    seq_shots_done,
-    input logic                    seq_shot_timeout,
-    input logic                    seq_stall
+module mdt_seq_chk (
+    clk,
+    rst_n,
+    tdc_last,
+    sch_acq_snap,
+    laser_fire,
+    seq_fire,
+    seq_frame_start,
+    seq_acq,
+    seq_last_shot,
+    seq_shots_done,
+    seq_shot_timeout,
+    seq_stall,
+    seq_owed
 );
+
+  parameter NUM_CHANNELS = 16;
 
   `include "mdt_defs.vh"
 
   localparam int NC = NUM_CHANNELS;
 
+  input logic clk;
+  input logic rst_n;
+  input logic [NC-1:0] tdc_last;
+  input logic [MDT_SNAP_W-1:0] sch_acq_snap;
+  input logic laser_fire;
+  input logic seq_fire;
+  input logic seq_frame_start;
+  input logic seq_acq;
+  input logic seq_last_shot;
+  input logic seq_shots_done;
+  input logic seq_shot_timeout;
+  input logic seq_stall;
+  input logic [NC-1:0] seq_owed;
+
   // --------------------------------------------------------------------------
-  // Shadow of fire spacing and outstanding last-of-shot
+  // Shadow of fire spacing, outstanding and owed last-of-shot
   // --------------------------------------------------------------------------
   logic                 fired;
   int unsigned          since_fire;
   logic        [NC-1:0] outstanding;
+  logic        [NC-1:0] owed;
+  logic        [NC-1:0] paid;
 
   wire         [  15:0] snap_period = sch_acq_snap[MDT_CFG_PERIOD_LSB+:16];
   wire         [NC-1:0] snap_chen = sch_acq_snap[MDT_CFG_CHEN_LSB+:NC];
+
+  // The timeout pulse comes one cycle after the decision, so the debt is
+  // formed here from the state before the pulse
+  wire         [NC-1:0] owed_eff = seq_shot_timeout ? owed | (outstanding & ~paid) : owed;
+  wire         [NC-1:0] last_owed = tdc_last & owed_eff;
+  wire         [NC-1:0] last_own = tdc_last & ~owed_eff;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fired       <= 1'b0;
       since_fire  <= 0;
       outstanding <= '0;
+      owed        <= '0;
+      paid        <= '0;
     end else begin
+      owed <= owed_eff & ~last_owed;
       if (laser_fire) begin
         fired       <= 1'b1;
         since_fire  <= 1;
-        outstanding <= snap_chen;
+        outstanding <= snap_chen & ~last_own;
+        paid        <= last_owed;
       end else begin
         if (since_fire < 32'h7fff_ffff) since_fire <= since_fire + 1;
-        outstanding <= seq_shot_timeout ? '0 : (outstanding & ~tdc_last);
+        outstanding <= seq_shot_timeout ? '0 : (outstanding & ~last_own);
+        paid        <= paid | last_owed;
       end
     end
   end
@@ -79,6 +106,10 @@ module mdt_seq_chk #(
       seq_shot_timeout)
   else $error("TEST FAILED: last-of-shot missing at the timeout and no seq_shot_timeout");
 
+  a_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_owed == owed_eff)
+  else $error("TEST FAILED: owed last-of-shot %h, expected %h", seq_owed, owed_eff);
+
   a_fire_alias :
   assert property (@(posedge clk) disable iff (!rst_n) laser_fire == seq_fire)
   else $error("TEST FAILED: laser_fire and seq_fire differ");
@@ -109,8 +140,7 @@ module mdt_seq_chk #(
 endmodule
 
 bind mdt_seq mdt_seq_chk #(
-    .NUM_CHANNELS(NUM_CHANNELS),
-    .SNAP_W      (MDT_SNAP_W)
+    .NUM_CHANNELS(NUM_CHANNELS)
 ) u_mdt_seq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -123,5 +153,6 @@ bind mdt_seq mdt_seq_chk #(
     .seq_last_shot   (seq_last_shot),
     .seq_shots_done  (seq_shots_done),
     .seq_shot_timeout(seq_shot_timeout),
-    .seq_stall       (seq_stall)
+    .seq_stall       (seq_stall),
+    .seq_owed        (seq_owed)
 );

@@ -9,6 +9,8 @@ module mdt_tdc_chk #(
     input logic                       rst_n,
     input logic                       seq_frame_start,
     input logic                       seq_fire,
+    input logic [   NUM_CHANNELS-1:0] seq_owed,
+    input logic [   NUM_CHANNELS-1:0] tdc_valid,
     input logic                       seq_acq,
     input logic                       seq_buf,
     input logic [   NUM_CHANNELS-1:0] tdc_keep_s3,
@@ -122,6 +124,13 @@ module mdt_tdc_chk #(
           tdc_evt_s3[c*12+11]
       );
 
+    // An event offered while the channel owes a last-of-shot never reaches
+    // the FIFO: it belongs to the timed-out shot
+    a_owed_discard :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_owed[c] && tdc_valid[c] |-> ##3 !tdc_keep_s3[c])
+    else $error("TEST FAILED: channel %0d: event taken while a last-of-shot is owed", c);
+
     a_pop_valid :
     assert property (@(posedge clk) disable iff (!rst_n) hst_tdc_pop[c] |-> tdc_hst_valid[c])
     else $error("TEST FAILED: channel %0d: pop of an empty FIFO", c);
@@ -168,6 +177,8 @@ bind mdt_tdc mdt_tdc_chk #(
     .rst_n           (rst_n),
     .seq_frame_start (seq_frame_start),
     .seq_fire        (seq_fire),
+    .seq_owed        (seq_owed),
+    .tdc_valid       (tdc_valid),
     .seq_acq         (seq_acq),
     .seq_buf         (seq_buf),
     .tdc_keep_s3     (tdc_keep_s3),

@@ -34,7 +34,13 @@ module mdt_wr_chk #(
     input logic                wr_rec_drop,
     input logic                wr_axi_err,
     input logic [         3:0] wr_out_count,
-    input logic [         7:0] wr_fifo_used
+    input logic [         7:0] wr_fifo_used,
+    input logic                sch_wr_frame_valid,
+    input logic                wr_frame_take,
+    input logic                wr_fifo_room,
+    input logic                wr_do_drop,
+    input logic                wr_is_frame,
+    input logic                wr_ring_full
 );
 
   localparam int MAX_OUT = 8;
@@ -178,39 +184,72 @@ module mdt_wr_chk #(
   ))
   else $error("TEST FAILED: AXI error without a write response");
 
+  // --------------------------------------------------------------------------
+  // Frame records are kept while the ring has room
+  // --------------------------------------------------------------------------
+  // A frame record that arrives while the previous one is still held is
+  // lost. The hold only outlasts a few cycles if the record FIFO filled up
+  // behind stalled writes, so a loss is legal only after that.
+  logic fifo_full_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fifo_full_seen <= 1'b0;
+    else if (wr_frame_take) fifo_full_seen <= !wr_fifo_room;
+    else if (!wr_fifo_room) fifo_full_seen <= 1'b1;
+  end
+
+  a_frame_head_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_do_drop && wr_is_frame |-> wr_ring_full)
+  else $error("TEST FAILED: frame record dropped at the FIFO head while the ring had room");
+
+  // The writer bench offers frame records back to back to exercise the
+  // drop, which mdt_sch never does, and builds with this define
+`ifndef MDT_WR_FRAMES_UNSPACED
+  a_frame_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_wr_frame_valid && !wr_frame_take |-> fifo_full_seen || !wr_fifo_room)
+  else $error("TEST FAILED: frame record dropped behind a held one while the record FIFO had room");
+`endif
+
 endmodule
 
 bind mdt_wr mdt_wr_chk #(
     .AXI_ID_W(AXI_ID_W)
 ) u_mdt_wr_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .m_axi_awvalid  (m_axi_awvalid),
-    .m_axi_awready  (m_axi_awready),
-    .m_axi_awid     (m_axi_awid),
-    .m_axi_awaddr   (m_axi_awaddr),
-    .m_axi_awlen    (m_axi_awlen),
-    .m_axi_awsize   (m_axi_awsize),
-    .m_axi_awburst  (m_axi_awburst),
-    .m_axi_awlock   (m_axi_awlock),
-    .m_axi_awcache  (m_axi_awcache),
-    .m_axi_awprot   (m_axi_awprot),
-    .m_axi_awqos    (m_axi_awqos),
-    .m_axi_awregion (m_axi_awregion),
-    .m_axi_wvalid   (m_axi_wvalid),
-    .m_axi_wready   (m_axi_wready),
-    .m_axi_wdata    (m_axi_wdata),
-    .m_axi_wstrb    (m_axi_wstrb),
-    .m_axi_wlast    (m_axi_wlast),
-    .m_axi_bvalid   (m_axi_bvalid),
-    .m_axi_bready   (m_axi_bready),
-    .reg_ring_base  (reg_ring_base),
-    .reg_ring_size  (reg_ring_size),
-    .reg_ring_cfg_wr(reg_ring_cfg_wr),
-    .wr_ring_head   (wr_ring_head),
-    .wr_frame_done  (wr_frame_done),
-    .wr_rec_drop    (wr_rec_drop),
-    .wr_axi_err     (wr_axi_err),
-    .wr_out_count   (wr_out_count),
-    .wr_fifo_used   (wr_fifo_used)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awlen       (m_axi_awlen),
+    .m_axi_awsize      (m_axi_awsize),
+    .m_axi_awburst     (m_axi_awburst),
+    .m_axi_awlock      (m_axi_awlock),
+    .m_axi_awcache     (m_axi_awcache),
+    .m_axi_awprot      (m_axi_awprot),
+    .m_axi_awqos       (m_axi_awqos),
+    .m_axi_awregion    (m_axi_awregion),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .reg_ring_base     (reg_ring_base),
+    .reg_ring_size     (reg_ring_size),
+    .reg_ring_cfg_wr   (reg_ring_cfg_wr),
+    .wr_ring_head      (wr_ring_head),
+    .wr_frame_done     (wr_frame_done),
+    .wr_rec_drop       (wr_rec_drop),
+    .wr_axi_err        (wr_axi_err),
+    .wr_out_count      (wr_out_count),
+    .wr_fifo_used      (wr_fifo_used),
+    .sch_wr_frame_valid(sch_wr_frame_valid),
+    .wr_frame_take     (wr_frame_take),
+    .wr_fifo_room      (wr_fifo_room),
+    .wr_do_drop        (wr_do_drop),
+    .wr_is_frame       (wr_is_frame),
+    .wr_ring_full      (wr_ring_full)
 );

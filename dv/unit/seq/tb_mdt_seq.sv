@@ -39,7 +39,8 @@ module tb_mdt_seq;
   wire [15:0] laser_shot_id;
   wire seq_acq, seq_buf, seq_last_shot, seq_frame_start, seq_shots_done;
   wire seq_shot_timeout, seq_stall;
-  wire [15:0] seq_stall_cycles;
+  wire [  15:0] seq_stall_cycles;
+  wire [NC-1:0] seq_owed;
 
   mdt_seq #(
       .NUM_CHANNELS(NC)
@@ -65,7 +66,8 @@ module tb_mdt_seq;
       .seq_shots_done  (seq_shots_done),
       .seq_shot_timeout(seq_shot_timeout),
       .seq_stall       (seq_stall),
-      .seq_stall_cycles(seq_stall_cycles)
+      .seq_stall_cycles(seq_stall_cycles),
+      .seq_owed        (seq_owed)
   );
 
   // --------------------------------------------------------------------------
@@ -96,9 +98,12 @@ module tb_mdt_seq;
   int cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
 
-  // Delay of each channel's last-of-shot after the fire; NEVER leaves it out
+  // Delay of each channel's last-of-shot after the fire; NEVER leaves it out.
+  // Like a TDC, a channel gives its last-of-shot in shot order, so a late one
+  // pushes the following ones back.
   int last_delay[NC];
-  int last_at[NC];
+  int last_at[NC][$];
+  int last_plan[longint];
   int fires_seen;
   longint unsigned rs;
   longint unsigned rs_tdc;
@@ -108,7 +113,10 @@ module tb_mdt_seq;
 
   always @(posedge clk) begin
     #1;
-    for (int c = 0; c < NC; c++) tdc_last[c] = (last_at[c] == cyc);
+    for (int c = 0; c < NC; c++) begin
+      tdc_last[c] = (last_at[c].size() != 0) && (last_at[c][0] == cyc);
+      if (tdc_last[c]) void'(last_at[c].pop_front());
+    end
   end
 
   always @(negedge clk) begin
@@ -121,7 +129,14 @@ module tb_mdt_seq;
           d = delay_lo + rng_below(rs_tdc, delay_hi - delay_lo + 1);
           if (rng_below(rs_tdc, 1000) < miss_permille) d = NEVER;
         end
-        last_at[c] = (d == NEVER) ? NEVER : cyc + d;
+        if (last_plan.exists(longint'(fires_seen) * NC + c))
+          d = last_plan[longint'(fires_seen)*NC+c];
+        if (d != NEVER) begin
+          int at;
+          at = cyc + d;
+          if (last_at[c].size() != 0 && last_at[c][$] >= at) at = last_at[c][$] + 1;
+          last_at[c].push_back(at);
+        end
       end
     end
   end
@@ -135,7 +150,7 @@ module tb_mdt_seq;
   // last-of-shot counts for decisions from the cycle after it arrives.
   bit m_acq, m_buf, m_last_shot;
   int m_shots, m_period, m_count;
-  bit [NC-1:0] m_chen, m_out;
+  bit [NC-1:0] m_chen, m_out, m_owed, m_paid;
   bit m_dith;
   int m_last_fire;
   bit m_any_fire;
@@ -158,6 +173,8 @@ module tb_mdt_seq;
     m_count = 0;
     m_chen = '0;
     m_out = '0;
+    m_owed = '0;
+    m_paid = '0;
     m_dith = 0;
     m_last_fire = 0;
     m_any_fire = 0;
@@ -188,6 +205,7 @@ module tb_mdt_seq;
       model_reset();
     end else begin
       bit first_due, first_go, next_go, go, done, expire, clear;
+      bit [NC-1:0] last_owed, last_own, out_next;
       mdt_cfg_t pcfg;
 
       // outputs of this cycle
@@ -203,6 +221,7 @@ module tb_mdt_seq;
       expect_eq("laser_dither", laser_dither, m_dither);
       expect_eq("seq_dither", seq_dither, m_dither);
       expect_eq("seq_stall_cycles", seq_stall_cycles, m_stall_out);
+      expect_eq("seq_owed", seq_owed, m_owed);
       if (laser_fire) begin
         n_fires++;
         fire_log.push_back(cyc);
@@ -216,8 +235,10 @@ module tb_mdt_seq;
       // decisions of this cycle
       pcfg = slot_cfg[sch_seq_buf];
       clear = (m_out == '0);
-      expire    = m_any_fire && (cyc == m_last_fire + MDT_SHOT_TIMEOUT - 1) &&
-                  ((m_out & ~tdc_last) != '0);
+      last_owed = tdc_last & m_owed;
+      last_own = tdc_last & ~m_owed;
+      out_next = m_out & ~last_own;
+      expire = m_any_fire && (cyc == m_last_fire + MDT_SHOT_TIMEOUT - 1) && (out_next != '0);
       first_due = !m_acq && sch_seq_pending && clear && !reg_run && gap_ok(pcfg.period);
       first_go = first_due && sch_seq_admit;
       next_go = m_acq && (m_count < m_shots) && clear && gap_ok(m_period);
@@ -253,6 +274,8 @@ module tb_mdt_seq;
         m_last_fire = cyc + 1;
         m_any_fire = 1;
         m_out = m_chen;
+        m_owed = m_owed & ~last_owed;
+        m_paid = '0;
       end else begin
         if (done) begin
           m_acq = 0;
@@ -262,7 +285,11 @@ module tb_mdt_seq;
           m_held = 1;
           if (m_stall_cnt < 65535) m_stall_cnt++;
         end
-        m_out = expire ? '0 : (m_out & ~tdc_last);
+        // a timed-out channel owes its last-of-shot unless it paid one in this shot
+        if (expire) m_owed = (m_owed & ~last_owed) | (out_next & ~(m_paid | last_owed));
+        else m_owed = m_owed & ~last_owed;
+        m_paid = m_paid | last_owed;
+        m_out  = expire ? '0 : out_next;
       end
     end
   end
@@ -468,13 +495,20 @@ module tb_mdt_seq;
     for (int i = 1; i < fire_log.size(); i++)
       if (fire_log[i] - fire_log[i-1] != MDT_SHOT_TIMEOUT + 1)
         dv_fail($sformatf("fire after timeout at %0d cycles", fire_log[i] - fire_log[i-1]));
-    // a missing last-of-shot on a disabled channel is no timeout
+    // a missing last-of-shot on a disabled channel is no timeout; channel 2
+    // still owes the last-of-shot of the previous frame, so its first one
+    // here pays that debt and the first shot times out once more
     n_tmo = 0;
     set_delays(10);
     last_delay[4] = NEVER;
+    fire_log.delete();
     run_frame(1, cfg);
     wait_done();
-    if (n_tmo != 0) dv_fail("timeout on a disabled channel");
+    if (n_tmo != 1)
+      dv_fail($sformatf("%0d timeouts after the owed last-of-shot, expected 1", n_tmo));
+    if (fire_log[1] - fire_log[0] != MDT_SHOT_TIMEOUT + 1 || fire_log[2] - fire_log[1] != 100)
+      dv_fail("timeout on a disabled channel");
+    n_tmo = 0;
     // last-of-shot in the final cycle before the timeout
     set_delays(MDT_SHOT_TIMEOUT - 1);
     run_frame(0, cfg);
@@ -601,6 +635,91 @@ module tb_mdt_seq;
     if (n_frames != frames) dv_fail("frame count");
   endtask
 
+  // RUN after the last fire of a run: the first fire of the new run keeps
+  // CFG_PERIOD from that fire, and a RUN decides no fire in its own cycle
+  task automatic t_run_period();
+    localparam int P = 100;
+    int gaps[4] = '{1, P - 1, P, 2 * P};
+    mdt_cfg_t cfg = make_cfg(2, P, 1, 16'hFFFF);
+    set_delays(1);
+    do_run(16'h0F0F);
+    run_frame(0, cfg);
+    foreach (gaps[g]) begin
+      int last_fire, run_cycle, want;
+      while (!(laser_fire && seq_last_shot)) step();
+      last_fire = cyc;
+      step(gaps[g]);
+      run_cycle = cyc;
+      reg_seed  = 16'h1C3B + 16'(g);
+      reg_run   = 1'b1;
+      prepare(!seq_buf, cfg);
+      sch_seq_admit = 1'b1;
+      step();
+      reg_run = 1'b0;
+      do step(); while (!seq_frame_start);
+      sch_seq_pending = 1'b0;
+      sch_seq_admit = 1'b0;
+      want = (last_fire + P > run_cycle + 2) ? last_fire + P : run_cycle + 2;
+      if (cyc != want)
+        dv_fail($sformatf(
+                "RUN %0d cycles after the last fire: first fire %0d cycles after it, expected %0d",
+                run_cycle - last_fire,
+                cyc - last_fire,
+                want - last_fire
+                ));
+      $display("seq run_period: RUN at +%0d, first fire at +%0d", run_cycle - last_fire,
+               cyc - last_fire);
+    end
+    wait_done();
+  endtask
+
+  // One shot's last-of-shot comes after the shot timed out: one cycle after
+  // the next fire, 500 cycles after it, or never. The late one must not close
+  // the next shot, and a channel that never gives it costs one more timeout.
+  task automatic t_late_last();
+    int offsets[3] = '{1, 500, NEVER};
+    logic [15:0] masks[2] = '{16'h0020, 16'hFFFF};
+    int want_tmo[3] = '{1, 1, 2};
+    mdt_cfg_t cfg = make_cfg(4, 100, 0, 16'hFFFF);
+    set_delays(3);
+    do_run(16'h2468);
+    foreach (masks[m]) begin
+      foreach (offsets[o]) begin
+        int base, tmo0, gap1, gap2, want_gap2;
+        base = fires_seen + 1;
+        for (int c = 0; c < NC; c++) begin
+          if (!masks[m][c]) continue;
+          last_plan[longint'(base)*NC+c] = (offsets[o] == NEVER) ? NEVER :
+              MDT_SHOT_TIMEOUT + 1 + offsets[o];
+        end
+        tmo0 = n_tmo;
+        fire_log.delete();
+        run_frame(o[0] ^ m[0], cfg);
+        wait_done();
+        if (fire_log.size() != 4) dv_fail("late last-of-shot frame lost fires");
+        gap1 = fire_log[1] - fire_log[0];
+        gap2 = fire_log[2] - fire_log[1];
+        want_gap2 = (offsets[o] == NEVER) ? MDT_SHOT_TIMEOUT + 1 :
+            (offsets[o] + 1 + 2 > 100) ? offsets[o] + 1 + 2 : 100;
+        if (gap1 != MDT_SHOT_TIMEOUT + 1)
+          dv_fail($sformatf("timed-out shot followed after %0d cycles", gap1));
+        if (gap2 != want_gap2)
+          dv_fail($sformatf(
+                  "mask %h, late last-of-shot %0d: next shot lasted %0d cycles, expected %0d",
+                  masks[m],
+                  offsets[o],
+                  gap2,
+                  want_gap2
+                  ));
+        if (fire_log[3] - fire_log[2] != 100) dv_fail("channel did not recover after the debt");
+        if (n_tmo - tmo0 != want_tmo[o])
+          dv_fail($sformatf("%0d timeouts, expected %0d", n_tmo - tmo0, want_tmo[o]));
+        $display("seq late_last: mask %h offset %0d: gaps %0d %0d %0d, %0d timeouts", masks[m],
+                 offsets[o], gap1, gap2, fire_log[3] - fire_log[2], n_tmo - tmo0);
+      end
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -631,7 +750,7 @@ module tb_mdt_seq;
     end
     for (int c = 0; c < NC; c++) begin
       last_delay[c] = 3;
-      last_at[c] = NEVER;
+      last_at[c].delete();
     end
     model_reset();
     if (!$value$plusargs("test=%s", test_name)) test_name = "period";
@@ -639,16 +758,18 @@ module tb_mdt_seq;
     rst_n = 1'b1;
     step(2);
     case (test_name)
-      "period":    t_period();
-      "shots":     t_shots();
-      "lfsr":      t_lfsr();
-      "nodither":  t_nodither();
-      "wait_last": t_wait_last();
-      "timeout":   t_timeout();
-      "admit":     t_admit();
-      "reset":     t_reset();
-      "random":    t_random();
-      default:     dv_fail($sformatf("unknown test %s", test_name));
+      "period":     t_period();
+      "shots":      t_shots();
+      "lfsr":       t_lfsr();
+      "nodither":   t_nodither();
+      "wait_last":  t_wait_last();
+      "timeout":    t_timeout();
+      "admit":      t_admit();
+      "reset":      t_reset();
+      "random":     t_random();
+      "run_period": t_run_period();
+      "late_last":  t_late_last();
+      default:      dv_fail($sformatf("unknown test %s", test_name));
     endcase
     step(10);
     if (n_fires == 0) dv_fail("no fire in the test");

@@ -32,6 +32,7 @@ module tb_mdt_tdc;
   logic [NC-1:0] tdc_valid;
   logic [NC*16-1:0] tdc_time;
   logic [NC-1:0] tdc_last;
+  logic [NC-1:0] seq_owed;
   logic seq_fire, seq_frame_start, seq_acq, seq_buf, seq_last_shot;
   logic [7:0] seq_dither;
   logic [MDT_SNAP_W-1:0] sch_acq_snap;
@@ -54,6 +55,7 @@ module tb_mdt_tdc;
       .tdc_valid       (tdc_valid),
       .tdc_time        (tdc_time),
       .tdc_last        (tdc_last),
+      .seq_owed        (seq_owed),
       .seq_fire        (seq_fire),
       .seq_frame_start (seq_frame_start),
       .seq_dither      (seq_dither),
@@ -146,6 +148,16 @@ module tb_mdt_tdc;
     end
   end
 
+  // Owed last-of-shot as mdt_seq shows it: high from owed_from to the cycle
+  // of the owed last-of-shot, low after it
+  int owed_from [NC];
+  int owed_until[NC];
+
+  always @(posedge clk) begin
+    #1;
+    for (int c = 0; c < NC; c++) seq_owed[c] = (cyc >= owed_from[c]) && (cyc <= owed_until[c]);
+  end
+
   // --------------------------------------------------------------------------
   // Histogram-side pop model
   // --------------------------------------------------------------------------
@@ -191,7 +203,7 @@ module tb_mdt_tdc;
   bit m_rate_known;
   // statistics of the run
   int n_taken, n_kept, n_drop, n_oog, n_early, n_closed, n_popped;
-  int n_off_disabled, n_off_idle, n_off_sweep, n_off_closed, n_off_used;
+  int n_off_disabled, n_off_idle, n_off_sweep, n_off_closed, n_off_used, n_off_owed;
   int n_bin_first, n_bin_last;
   int last_close_cycle;
 
@@ -330,9 +342,11 @@ module tb_mdt_tdc;
       for (int c = 0; c < NC; c++) begin
         bit open, take, closing;
         open = m_live[c] && in_gate;
-        take = tdc_valid[c] && open && seq_acq && !hst_sweep_busy && !(m_first && m_used[c]);
+        take = tdc_valid[c] && open && seq_acq && !hst_sweep_busy && !seq_owed[c] &&
+            !(m_first && m_used[c]);
         if (tdc_valid[c] && !take) begin
-          if (!m_live[c] && m_any_fire && !m_cfg[m_tag].chen[c]) n_off_disabled++;
+          if (seq_owed[c]) n_off_owed++;
+          else if (!m_live[c] && m_any_fire && !m_cfg[m_tag].chen[c]) n_off_disabled++;
           else if (!seq_acq) n_off_idle++;
           else if (hst_sweep_busy) n_off_sweep++;
           else if (!open) n_off_closed++;
@@ -367,7 +381,7 @@ module tb_mdt_tdc;
             end
           end
         end
-        closing = open && (tdc_last[c] || fire || (cyc == m_fire + m_close_cycles));
+        closing = open && ((tdc_last[c] && !seq_owed[c]) || fire || (cyc == m_fire + m_close_cycles));
         if (closing) m_live[c] = 0;
       end
 
@@ -892,6 +906,111 @@ module tb_mdt_tdc;
     drain(400);
   endtask
 
+  // A channel's shot times out in mdt_seq and its last-of-shot arrives in the
+  // next shot, one cycle or 500 cycles after the fire, or never. The owed
+  // last-of-shot and the events before it are discarded, later events count.
+  // One shot per frame, so each shot's accepted events are read per frame.
+  task automatic t_late_last();
+    int offsets[3] = '{1, 500, -1};
+    logic [15:0] masks[2] = '{16'h0020, 16'hFFFF};
+    int frame = 0;
+    for (int first = 0; first < 2; first++) begin
+      foreach (masks[m]) begin
+        foreach (offsets[o]) begin
+          mdt_cfg_t cfg;
+          int fire_a, fire_b, fire_c, per_shot;
+          cfg = make_cfg(3, 3, 40000, first[0], 1, 1025, 16'hFFFF, 16);
+          per_shot = first ? 1 : 3;
+
+          // frame A: late channels give no last-of-shot
+          fire_shot(cfg, 0, 1, 1, 0);
+          fire_a = cyc;
+          for (int c = 0; c < NC; c++) begin
+            for (int i = 1; i <= 3; i++) put_event(fire_a + 10 * i, c, 41000 + 100 * i + c);
+            if (!masks[m][c]) put_last(fire_a + 40, c);
+            else begin
+              owed_from[c]  = fire_a + MDT_SHOT_TIMEOUT;
+              owed_until[c] = -2;
+            end
+          end
+          step();
+          seq_fire = 1'b0;
+          seq_frame_start = 1'b0;
+          step(MDT_SHOT_TIMEOUT);
+          check_late_frame(0, masks[m], per_shot, per_shot, "timed-out frame");
+
+          // frame B: the owed last-of-shot comes at the offset
+          fire_shot(cfg, 1, 1, 1, 0);
+          fire_b = cyc;
+          for (int c = 0; c < NC; c++) begin
+            if (!masks[m][c]) begin
+              for (int i = 1; i <= 3; i++) put_event(fire_b + 10 * i, c, 42000 + 100 * i + c);
+              put_last(fire_b + 40, c);
+            end else if (offsets[o] == 1) begin
+              put_last(fire_b + 1, c);
+              owed_until[c] = fire_b + 1;
+              for (int i = 1; i <= 3; i++) put_event(fire_b + 10 * i, c, 42000 + 100 * i + c);
+              put_last(fire_b + 40, c);
+            end else if (offsets[o] == 500) begin
+              for (int i = 1; i <= 4; i++) put_event(fire_b + 100 * i, c, 43000 + 100 * i + c);
+              put_event(fire_b + 500, c, 43500 + c);
+              put_last(fire_b + 500, c);
+              owed_until[c] = fire_b + 500;
+              for (int i = 1; i <= 3; i++) put_event(fire_b + 500 + 10 * i, c, 44000 + 10 * i + c);
+              put_last(fire_b + 540, c);
+            end else begin
+              // never: the shot's own last-of-shot pays the debt, and mdt_seq
+              // forgives the second timeout
+              for (int i = 1; i <= 3; i++) put_event(fire_b + 10 * i, c, 42000 + 100 * i + c);
+              put_last(fire_b + 40, c);
+              owed_until[c] = fire_b + 40;
+            end
+          end
+          step();
+          seq_fire = 1'b0;
+          seq_frame_start = 1'b0;
+          step(MDT_SHOT_TIMEOUT);
+          check_late_frame(1, masks[m], per_shot, (offsets[o] < 0) ? 0 : per_shot, "next frame");
+
+          // frame C: every channel back in step
+          fire_shot(cfg, 0, 1, 1, 0);
+          fire_c = cyc;
+          for (int c = 0; c < NC; c++) begin
+            for (int i = 1; i <= 3; i++) put_event(fire_c + 10 * i, c, 45000 + 100 * i + c);
+            put_last(fire_c + 40, c);
+          end
+          step();
+          seq_fire = 1'b0;
+          seq_frame_start = 1'b0;
+          step(700);
+          check_late_frame(0, masks[m], per_shot, per_shot, "frame after the debt");
+          seq_acq = 1'b0;
+          step();
+          frame += 3;
+        end
+      end
+    end
+    drain();
+    if (n_off_owed == 0) dv_fail("no event discarded as owed");
+    if (n_closed != frame) dv_fail($sformatf("%0d frames closed, expected %0d", n_closed, frame));
+  endtask
+
+  task automatic check_late_frame(bit buffer_index, logic [15:0] late, int want_other,
+                                  int want_late, string what);
+    for (int c = 0; c < NC; c++) begin
+      int got, want;
+      got  = tdc_accepted[(buffer_index*NC+c)*MDT_ACC_W+:MDT_ACC_W];
+      want = late[c] ? want_late : want_other;
+      if (got != want)
+        dv_fail($sformatf("%s: channel %0d accepted %0d events, expected %0d", what, c, got, want));
+      if (tdc_rate[c*48+:16] != 16'(want))
+        dv_fail(
+            $sformatf(
+            "%s: channel %0d CH_RATE accepted %0d, expected %0d", what, c, tdc_rate[c*48+:16], want
+            ));
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -904,7 +1023,12 @@ module tb_mdt_tdc;
     m_frame_of_tag[0] = -1;
     m_frame_of_tag[1] = -1;
     {n_taken, n_kept, n_drop, n_oog, n_early, n_closed, n_popped} = '0;
-    {n_off_disabled, n_off_idle, n_off_sweep, n_off_closed, n_off_used} = '0;
+    {n_off_disabled, n_off_idle, n_off_sweep, n_off_closed, n_off_used, n_off_owed} = '0;
+    for (int c = 0; c < NC; c++) begin
+      owed_from[c]  = -1;
+      owed_until[c] = -2;
+    end
+    seq_owed = '0;
     n_acc_checks = 0;
     n_acc_nonzero = 0;
     n_bin_first = 0;
@@ -939,6 +1063,7 @@ module tb_mdt_tdc;
       "reset":        t_reset();
       "random":       t_random();
       "accepted":     t_accepted();
+      "late_last":    t_late_last();
       default:        dv_fail($sformatf("unknown test %s", test_name));
     endcase
     if (n_closed == 0 || n_popped == 0) dv_fail("no frame closed or no event delivered");

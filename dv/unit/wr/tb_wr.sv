@@ -150,6 +150,7 @@ module tb_wr;
   int unsigned out_ids[$];
   int presented = 0;
   int n_drop_pulse = 0;
+  int n_frame_held_drop = 0;
   int n_frame_done = 0;
   int n_axi_err = 0;
   int n_err_sent = 0;
@@ -190,6 +191,7 @@ module tb_wr;
   always @(posedge clk) begin
     if (rst_n) begin
       n_drop_pulse += int'(wr_rec_drop);
+      n_frame_held_drop += int'(dut.wr_frame_drop);
       n_frame_done += int'(wr_frame_done);
       n_axi_err += int'(wr_axi_err);
       if (n_frame_done > n_frame_b) fail("frame done before the frame record's response");
@@ -474,8 +476,9 @@ module tb_wr;
     if (n_axi_err != n_err_sent)
       fail($sformatf("%0d AXI error pulses for %0d error responses", n_axi_err, n_err_sent));
     $display(
-        "phase: %0d presented, %0d written, %0d frames, %0d dropped, %0d errors, %0d max outstanding",
-        presented, n_written, n_frames, n_drop_pulse, n_err_sent, max_outstanding);
+        "phase: %0d presented, %0d written, %0d frames, %0d dropped, %0d errors, %0d max outstanding, %0d frame records dropped behind a held one",
+        presented, n_written, n_frames, n_drop_pulse, n_err_sent, max_outstanding,
+        n_frame_held_drop);
   endtask
 
   // --------------------------------------------------------------------------
