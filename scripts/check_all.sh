@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# check_all.sh : lint, elab, proofs, tests and mutants tallied
+# check_all.sh : lint, elab, proofs, tests, coverage and mutants tallied
 # ============================================================================
 set -u
 build=${BUILD:-build}
@@ -50,8 +50,19 @@ for target in formal-hst formal-sch formal-pil; do
   record "make $target" $rc
 done
 
-# Tests, counted one by one
-make --no-print-directory -j 3 BUILD="$build" test > "$build/test.out" 2>&1
+# Transforms model self-check (it judges the transform bench's dumps)
+python3 dv/model/sdf_fixed.py --selftest > "$build/sdf_model.out" 2>&1
+rc=$?
+tail -1 "$build/sdf_model.out"
+record "transforms model self-check" $rc
+
+# Tests, counted one by one, with line and cover-point coverage and two
+# seeds of the random initial state per case
+cov_dir=$(cd "$build" && pwd)/cov/dat
+rm -rf "$cov_dir"
+mkdir -p "$cov_dir"
+COVERAGE_DIR="$cov_dir" SEEDS="1 2" make --no-print-directory -j 3 BUILD="$build" \
+  VL_EXTRA_FLAGS="--coverage-line --coverage-user" test > "$build/test.out" 2>&1
 rc=$?
 grep -E '^(PASS|FAIL|XFAIL|XPASS) ' "$build/test.out"
 tally=$(grep -E '^tests: [0-9]+ passed, [0-9]+ failed' "$build/test.out" | tail -1)
@@ -68,6 +79,13 @@ else
     record "make test (exit status)" 1
   fi
 fi
+
+# Coverage of the shipped RTL from the same runs
+make --no-print-directory BUILD="$build" COVERAGE_DIR="$cov_dir" coverage-report \
+  > "$build/coverage.out" 2>&1
+rc=$?
+grep -E '^(FAIL|SKIP|total|mdt_|common|transforms|cover)' "$build/coverage.out" | head -60
+record "make coverage-report" $rc
 
 # Mutants of the units whose own tests pass
 make --no-print-directory BUILD="$build" mutants > "$build/mutants.out" 2>&1

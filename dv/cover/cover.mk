@@ -1,0 +1,39 @@
+# ============================================================================
+# cover.mk : instrumented runs, merged coverage and per-unit report
+# ============================================================================
+
+COV_BUILD   ?= $(BUILD)/cov
+COVERAGE_DIR ?= $(abspath $(COV_BUILD))/dat
+COV_FLAGS   := --coverage-line --coverage-user
+
+# GCC takes over 40 minutes at -O1 on the top bench's coverage set-up
+# function (about 35,000 points in one function) and 2 minutes at -O0
+ifneq ($(findstring --coverage,$(VL_EXTRA_FLAGS)),)
+top_FLAGS   += -CFLAGS -O0
+endif
+
+COV_REPORT = python3 scripts/coverage_report.py --dat-dir $(COVERAGE_DIR) \
+             --tests "$(TESTS)" --known "$(KNOWN_FAILURES)" --file-list $(TOP_F) \
+             --points dv/cover/cover_points.txt --exclusions dv/cover/exclusions.txt \
+             --merged $(COVERAGE_DIR)/merged.dat --missed
+
+.PHONY: coverage coverage-report
+
+# Instrumented benches live in their own folder, because a bench binary
+# does not depend on the build flags and would otherwise be reused
+coverage:
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	@start=$$(date +%s); \
+	  COVERAGE_DIR=$(COVERAGE_DIR) $(MAKE) --no-print-directory BUILD=$(COV_BUILD) \
+	    VL_EXTRA_FLAGS="$(COV_FLAGS)" test; \
+	  rc=$$?; \
+	  echo "instrumented build and run: $$(( $$(date +%s) - start )) s"; \
+	  $(COV_REPORT); \
+	  report=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "FAIL coverage: instrumented test run failed"; fi; \
+	  [ $$rc -eq 0 ] && [ $$report -eq 0 ]
+
+coverage-report:
+	@test -d "$(COVERAGE_DIR)" || { echo "FAIL coverage: no folder $(COVERAGE_DIR)"; exit 1; }
+	@$(COV_REPORT)
