@@ -133,7 +133,6 @@ module mdt_pk (
   wire pk_emit_valid;
   wire pk_emit_echo;
   wire pk_emit_last;
-  wire pk_emit_mark;
   wire pk_emit_end;
   wire [1:0] pk_emit_index;
   wire [LAG_W-1:0] pk_emit_lag;
@@ -164,7 +163,6 @@ module mdt_pk (
       .pk_emit_valid (pk_emit_valid),
       .pk_emit_echo  (pk_emit_echo),
       .pk_emit_last  (pk_emit_last),
-      .pk_emit_mark  (pk_emit_mark),
       .pk_emit_end   (pk_emit_end),
       .pk_emit_index (pk_emit_index),
       .pk_emit_lag   (pk_emit_lag),
@@ -193,7 +191,6 @@ module mdt_pk (
       .pk_emit_valid   (pk_emit_valid),
       .pk_emit_echo    (pk_emit_echo),
       .pk_emit_last    (pk_emit_last),
-      .pk_emit_mark    (pk_emit_mark),
       .pk_emit_end     (pk_emit_end),
       .pk_emit_index   (pk_emit_index),
       .pk_emit_lag     (pk_emit_lag),
@@ -230,8 +227,8 @@ module mdt_pk (
   // ==========================================================================
   // Shared divider
   // ==========================================================================
-  // Records come first: they take at most two slots per echo, and a channel
-  // has at most four echoes, while the ratios can wait.
+  // Records come first. A channel takes at most eight slots in one burst
+  // after its last sample, and the ratios can wait that long.
   assign pk_thr_grant = thr_div_req && !rec_div_req;
 
   wire pk_div_in_valid = rec_div_req || thr_div_req;

@@ -19,7 +19,6 @@ module mdt_pk_cand (
     pk_emit_valid,
     pk_emit_echo,
     pk_emit_last,
-    pk_emit_mark,
     pk_emit_end,
     pk_emit_index,
     pk_emit_lag,
@@ -43,6 +42,16 @@ module mdt_pk_cand (
   localparam WIN_W = MDT_TLEN_W;
   localparam ENTRY_W = DW + ROOT_W;
   localparam ECHOES = 4;
+  localparam COUNT_W = 3;
+
+  // Kept survivor: {factor, edge, b, c, a, lag}
+  localparam FIELD_LAG = 0;
+  localparam FIELD_A = LAG_W;
+  localparam FIELD_C = LAG_W + DW;
+  localparam FIELD_B = LAG_W + 2 * DW;
+  localparam FIELD_EDGE = LAG_W + 3 * DW;
+  localparam FIELD_FACTOR = LAG_W + 3 * DW + 1;
+  localparam KEEP_W = LAG_W + 3 * DW + 1 + ROOT_W;
 
   // Separation ring: 32 entries cover 63 lags, candidates being two apart
   localparam RING = 32;
@@ -70,7 +79,6 @@ module mdt_pk_cand (
   output wire pk_emit_valid;
   output wire pk_emit_echo;
   output wire pk_emit_last;
-  output wire pk_emit_mark;
   output wire pk_emit_end;
   output wire [1:0] pk_emit_index;
   output wire [LAG_W-1:0] pk_emit_lag;
@@ -364,16 +372,13 @@ module mdt_pk_cand (
   reg signed [DW-1:0] pk_pend_b_q;
   reg pk_pend_edge_q;
   reg [ROOT_W-1:0] pk_pend_factor_q;
-  reg [2:0] pk_count_q;
 
   wire [LAG_W-1:0] pk_pend_dist_3 = pk_lag_s3 - pk_pend_lag_q;
   wire pk_pend_expire_3 = pk_eval_s3 && pk_pend_valid_q &&
                           ({1'b0, pk_pend_dist_3} >= {{(LAG_W - DIST_W + 1) {1'b0}}, pk_sep_3});
-  wire pk_open_3 = (pk_count_q < ECHOES);
-  wire pk_issue_3 = pk_pend_expire_3 && pk_open_3;
+  wire pk_issue_3 = pk_pend_expire_3;
   wire pk_survive_3 = pk_cand_s3 && !pk_blocked_3;
   wire pk_after_valid_3 = pk_survive_3 || (pk_pend_valid_q && !pk_pend_expire_3);
-  wire [2:0] pk_after_count_3 = pk_count_q + {2'b00, pk_issue_3};
 
   always @(posedge clk) begin
     if (pk_survive_3) begin
@@ -390,7 +395,6 @@ module mdt_pk_cand (
   // when the next channel's lag 0 may be tested but cannot issue.
   reg pk_final_q;
   reg pk_final_pend_q;
-  reg [2:0] pk_final_count_q;
   reg pk_final_bank_q;
   reg [MDT_CHAN_W-1:0] pk_final_chan_q;
   reg pk_final_snap_q;
@@ -398,21 +402,16 @@ module mdt_pk_cand (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pk_pend_valid_q  <= 1'b0;
-      pk_count_q       <= 3'd0;
-      pk_final_q       <= 1'b0;
-      pk_final_pend_q  <= 1'b0;
-      pk_final_count_q <= 3'd0;
+      pk_pend_valid_q <= 1'b0;
+      pk_final_q      <= 1'b0;
+      pk_final_pend_q <= 1'b0;
     end else begin
       pk_final_q <= pk_tail_s3;
       if (pk_tail_s3) begin
-        pk_final_pend_q  <= pk_after_valid_3;
-        pk_final_count_q <= pk_after_count_3;
-        pk_pend_valid_q  <= 1'b0;
-        pk_count_q       <= 3'd0;
+        pk_final_pend_q <= pk_after_valid_3;
+        pk_pend_valid_q <= 1'b0;
       end else begin
         pk_pend_valid_q <= pk_after_valid_3;
-        pk_count_q      <= pk_after_count_3;
       end
     end
   end
@@ -427,31 +426,160 @@ module mdt_pk_cand (
   end
 
   // ==========================================================================
+  // Stage s4: four largest survivors
+  // ==========================================================================
+  // Survivors arrive in lag order and the table is kept in lag order. A full
+  // table gives up its smallest entry, the farthest of equal ones, to a
+  // strictly larger survivor, and the entries above it move down one place.
+  reg pk_keep_valid_s4;
+  reg pk_keep_end_s4;
+  reg [KEEP_W-1:0] pk_keep_entry_s4;
+
+  wire pk_keep_3 = pk_issue_3 || (pk_final_q && pk_final_pend_q);
+  wire [KEEP_W-1:0] pk_pend_entry = {
+    pk_pend_factor_q, pk_pend_edge_q, pk_pend_b_q, pk_pend_c_q, pk_pend_a_q, pk_pend_lag_q
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_keep_valid_s4 <= 1'b0;
+      pk_keep_end_s4   <= 1'b0;
+    end else begin
+      pk_keep_valid_s4 <= pk_keep_3;
+      pk_keep_end_s4   <= pk_final_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pk_keep_3) begin
+      pk_keep_entry_s4 <= pk_pend_entry;
+    end
+  end
+
+  reg [KEEP_W-1:0] pk_top_q[0:ECHOES-1];
+  reg [COUNT_W-1:0] pk_top_count_q;
+
+  wire signed [DW-1:0] pk_keep_c_4 = pk_keep_entry_s4[FIELD_C+:DW];
+  wire pk_top_full_4 = (pk_top_count_q == ECHOES);
+
+  reg signed [DW-1:0] pk_top_c_4[0:ECHOES-1];
+  reg [ECHOES-1:0] pk_victim_4;
+  reg [ECHOES-1:0] pk_larger_4;
+  reg [ECHOES-1:0] pk_move_4;
+  integer top_index;
+  integer other_index;
+
+  always @(*) begin
+    for (top_index = 0; top_index < ECHOES; top_index = top_index + 1) begin
+      pk_top_c_4[top_index] = pk_top_q[top_index][FIELD_C+:DW];
+    end
+    for (top_index = 0; top_index < ECHOES; top_index = top_index + 1) begin
+      pk_victim_4[top_index] = 1'b1;
+      for (other_index = 0; other_index < ECHOES; other_index = other_index + 1) begin
+        if (other_index < top_index && pk_top_c_4[top_index] > pk_top_c_4[other_index]) begin
+          pk_victim_4[top_index] = 1'b0;
+        end
+        if (other_index > top_index && pk_top_c_4[top_index] >= pk_top_c_4[other_index]) begin
+          pk_victim_4[top_index] = 1'b0;
+        end
+      end
+      pk_larger_4[top_index] = pk_keep_c_4 > pk_top_c_4[top_index];
+    end
+    pk_move_4[0] = pk_victim_4[0];
+    for (top_index = 1; top_index < ECHOES; top_index = top_index + 1) begin
+      pk_move_4[top_index] = pk_move_4[top_index-1] || pk_victim_4[top_index];
+    end
+  end
+
+  wire pk_replace_4 = pk_keep_valid_s4 && pk_top_full_4 && |(pk_victim_4 & pk_larger_4);
+  wire pk_append_4 = pk_keep_valid_s4 && !pk_top_full_4;
+
+  reg [KEEP_W-1:0] pk_top_next_4[0:ECHOES-1];
+  reg [COUNT_W-1:0] pk_top_count_next_4;
+
+  always @(*) begin
+    for (top_index = 0; top_index < ECHOES; top_index = top_index + 1) begin
+      pk_top_next_4[top_index] = pk_top_q[top_index];
+      if (pk_append_4 && pk_top_count_q == top_index[COUNT_W-1:0]) begin
+        pk_top_next_4[top_index] = pk_keep_entry_s4;
+      end
+      if (pk_replace_4 && pk_move_4[top_index]) begin
+        pk_top_next_4[top_index] = (top_index == ECHOES - 1) ? pk_keep_entry_s4
+                                                             : pk_top_q[(top_index+1)%ECHOES];
+      end
+    end
+    pk_top_count_next_4 = pk_top_count_q + {{(COUNT_W - 1) {1'b0}}, pk_append_4};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_top_count_q <= {COUNT_W{1'b0}};
+    end else if (pk_keep_end_s4) begin
+      pk_top_count_q <= {COUNT_W{1'b0}};
+    end else begin
+      pk_top_count_q <= pk_top_count_next_4;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (top_index = 0; top_index < ECHOES; top_index = top_index + 1) begin
+      pk_top_q[top_index] <= pk_top_next_4[top_index];
+    end
+  end
+
+  // ==========================================================================
   // Echo issue
   // ==========================================================================
-  // At the channel end the pending survivor is the last echo. Without one the
-  // last echo has already gone, so it is marked last afterwards; a channel
-  // without echoes gives the no-echo record.
-  wire pk_final_open = pk_final_count_q < ECHOES;
-  wire pk_final_record = pk_final_q && pk_final_open && (pk_final_pend_q || pk_final_count_q == 3'd0);
-  wire pk_final_mark = pk_final_q && pk_final_open && !pk_final_pend_q &&
-                       (pk_final_count_q != 3'd0);
+  // The table moves to the issue buffer at the channel end and leaves in lag
+  // order, one echo a cycle. A channel without echoes gives the no-echo
+  // record. The next channel's end is at least 256 cycles away.
+  reg [KEEP_W-1:0] pk_out_q[0:ECHOES-1];
+  reg pk_out_active_q;
+  reg [COUNT_W-1:0] pk_out_left_q;
+  reg [1:0] pk_out_index_q;
 
-  // The record stage registers the issue, so it reads the pending survivor
-  // before a new one can replace it.
-  assign pk_emit_valid = pk_issue_3 || pk_final_record;
-  assign pk_emit_mark = pk_final_mark;
-  assign pk_emit_end = pk_final_q;
-  assign pk_emit_echo = !pk_final_q || pk_final_pend_q;
-  assign pk_emit_last = pk_final_q || (pk_count_q == ECHOES - 1);
-  assign pk_emit_index = !pk_final_q ? pk_count_q[1:0] : pk_final_pend_q ? pk_final_count_q[1:0] : 2'd0;
-  assign pk_emit_bank = pk_final_q ? pk_final_bank_q : pk_bank_s3;
-  assign pk_emit_lag = pk_pend_lag_q;
-  assign pk_emit_a = pk_pend_a_q;
-  assign pk_emit_c = pk_pend_c_q;
-  assign pk_emit_b = pk_pend_b_q;
-  assign pk_emit_edge = pk_pend_edge_q;
-  assign pk_emit_factor = pk_pend_factor_q;
+  wire pk_out_final = (pk_out_left_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_out_active_q <= 1'b0;
+      pk_out_left_q   <= {COUNT_W{1'b0}};
+      pk_out_index_q  <= 2'd0;
+    end else if (pk_keep_end_s4) begin
+      pk_out_active_q <= 1'b1;
+      pk_out_left_q   <= pk_top_count_next_4;
+      pk_out_index_q  <= 2'd0;
+    end else if (pk_out_active_q) begin
+      pk_out_active_q <= !pk_out_final;
+      pk_out_left_q   <= pk_out_left_q - 1'b1;
+      pk_out_index_q  <= pk_out_index_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (top_index = 0; top_index < ECHOES; top_index = top_index + 1) begin
+      if (pk_keep_end_s4) begin
+        pk_out_q[top_index] <= pk_top_next_4[top_index];
+      end else if (pk_out_active_q) begin
+        pk_out_q[top_index] <= pk_out_q[(top_index+1)%ECHOES];
+      end
+    end
+  end
+
+  wire [KEEP_W-1:0] pk_out_head = pk_out_q[0];
+
+  assign pk_emit_valid = pk_out_active_q;
+  assign pk_emit_end = pk_out_active_q && pk_out_final;
+  assign pk_emit_echo = (pk_out_left_q != {COUNT_W{1'b0}});
+  assign pk_emit_last = pk_out_final;
+  assign pk_emit_index = pk_out_index_q;
+  assign pk_emit_bank = pk_final_bank_q;
+  assign pk_emit_lag = pk_out_head[FIELD_LAG+:LAG_W];
+  assign pk_emit_a = pk_out_head[FIELD_A+:DW];
+  assign pk_emit_c = pk_out_head[FIELD_C+:DW];
+  assign pk_emit_b = pk_out_head[FIELD_B+:DW];
+  assign pk_emit_edge = pk_out_head[FIELD_EDGE];
+  assign pk_emit_factor = pk_out_head[FIELD_FACTOR+:ROOT_W];
   assign pk_emit_chan = pk_final_chan_q;
   assign pk_emit_snap = pk_final_snap_q;
   assign pk_emit_asat = pk_final_asat_q;

@@ -8,7 +8,6 @@ module mdt_pk_rec (
     pk_emit_valid,
     pk_emit_echo,
     pk_emit_last,
-    pk_emit_mark,
     pk_emit_end,
     pk_emit_index,
     pk_emit_lag,
@@ -99,7 +98,6 @@ module mdt_pk_rec (
   input wire pk_emit_valid;
   input wire pk_emit_echo;
   input wire pk_emit_last;
-  input wire pk_emit_mark;
   input wire pk_emit_end;
   input wire [1:0] pk_emit_index;
   input wire [LAG_W-1:0] pk_emit_lag;
@@ -166,7 +164,6 @@ module mdt_pk_rec (
   // Stage r1: interpolation issued to the divider from here
   // ==========================================================================
   reg rec_valid_r1;
-  reg rec_mark_r1;
   reg rec_end_r1;
   reg rec_echo_r1;
   reg rec_last_r1;
@@ -182,11 +179,9 @@ module mdt_pk_rec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_r1 <= 1'b0;
-      rec_mark_r1  <= 1'b0;
       rec_end_r1   <= 1'b0;
     end else begin
       rec_valid_r1 <= pk_emit_valid;
-      rec_mark_r1  <= pk_emit_mark;
       rec_end_r1   <= pk_emit_end;
     end
   end
@@ -213,7 +208,6 @@ module mdt_pk_rec (
   // Stage r2: sigma, the SNR denominator and numerator
   // ==========================================================================
   reg rec_valid_r2;
-  reg rec_mark_r2;
   reg rec_end_r2;
   reg rec_echo_r2;
   reg rec_last_r2;
@@ -227,11 +221,9 @@ module mdt_pk_rec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_r2 <= 1'b0;
-      rec_mark_r2  <= 1'b0;
       rec_end_r2   <= 1'b0;
     end else begin
       rec_valid_r2 <= rec_valid_r1;
-      rec_mark_r2  <= rec_mark_r1;
       rec_end_r2   <= rec_end_r1;
     end
   end
@@ -269,7 +261,6 @@ module mdt_pk_rec (
   // Stage r3: SNR range check, SNR queue, record slot and channel word
   // ==========================================================================
   reg rec_valid_r3;
-  reg rec_mark_r3;
   reg rec_end_r3;
   reg rec_echo_r3;
   reg rec_last_r3;
@@ -285,11 +276,9 @@ module mdt_pk_rec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_r3 <= 1'b0;
-      rec_mark_r3  <= 1'b0;
       rec_end_r3   <= 1'b0;
     end else begin
       rec_valid_r3 <= rec_valid_r2;
-      rec_mark_r3  <= rec_mark_r2;
       rec_end_r3   <= rec_end_r2;
     end
   end
@@ -398,7 +387,6 @@ module mdt_pk_rec (
   wire rec_result = pk_div_out_valid && pk_div_out_tag[1];
   wire rec_result_interp = rec_result && (pk_div_out_tag == TAG_INTERP);
   wire rec_result_snr = rec_result && (pk_div_out_tag == TAG_SNR);
-  wire [QUEUE_AW-1:0] rec_mark_ptr = rec_alloc_ptr - 1'b1;
 
   wire [INFO_W-1:0] rec_info_head;
   wire rec_info_empty;
@@ -464,9 +452,6 @@ module mdt_pk_rec (
       rec_q_mode[rec_alloc_ptr]  <= rec_mode_r3;
       rec_q_lag[rec_alloc_ptr]   <= rec_lag_r3;
       rec_q_amp[rec_alloc_ptr]   <= rec_amp_r3;
-    end
-    if (rec_mark_r3) begin
-      rec_q_last[rec_mark_ptr] <= 1'b1;
     end
     if (rec_result_interp) begin
       rec_q_offset[rec_offset_ptr] <= pk_div_quotient[FRAC_W-1:0];

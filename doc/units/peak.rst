@@ -8,9 +8,9 @@ Meerschaum-DTOF Peak Detection Datasheet
 ``mdt_pk`` is the last stage of a lane. It takes the correlation stream of
 one channel at a time, compares every lag with a threshold made from the
 channel's background, keeps the local maxima that pass, separates them by
-CFG_PK_SEP bins, and turns the first four into echo records with an
-interpolated range, the amplitude and the signal to noise ratio. A channel
-with no echo gives one no-echo record.
+CFG_PK_SEP bins, and turns the four largest of the remaining maxima into
+echo records in range order, with an interpolated range, the amplitude and
+the signal to noise ratio. A channel with no echo gives one no-echo record.
 
 The unit has four parts, one module each:
 
@@ -19,12 +19,10 @@ The unit has four parts, one module each:
   gain exponent of ``mdt_ffw``. It works while the previous channel streams
   and writes a table with two banks, one per channel in flight.
 * ``mdt_pk_cand`` keeps a three-sample window of the data samples, tests each
-  lag, applies the lag limits and the separation rule, and issues at most
-  one echo a cycle.
+  lag, applies the lag limits and the separation rule, keeps the four
+  largest survivors and issues them after the channel's last sample.
 * ``mdt_pk_rec`` forms the interpolation and SNR operands of each echo,
-  collects the two quotients and holds a channel's records until the
-  channel's last sample has been seen, because the ASAT flag covers the
-  whole channel.
+  collects the two quotients and queues the records.
 * ``mdt_pk`` connects them and holds the one ``mdt_div`` of the unit, which
   the threshold ratios, the interpolation offsets and the SNR share.
 
@@ -189,16 +187,21 @@ Of two candidates whose lags differ by less than SEP, the one with the
 smaller c is removed, and of two with equal c the one at the higher lag is
 removed. A removed candidate still removes others, so the rule is applied
 to every pair of the original candidates at once. The remaining candidates
-are the echoes, and the first four in ascending lag are reported with index
-0 to 3. A channel with NOTPL or NOBG has no candidates.
+are the survivors. A channel with NOTPL or NOBG has no candidates.
 
 Equivalently, candidate m survives when c(m) > c(j) for every candidate j
 with lag(m) - SEP < lag(j) < lag(m), and c(m) >= c(j) for every candidate j
 with lag(m) < lag(j) < lag(m) + SEP.
 
+The echoes are the four largest survivors, and of equal survivors the
+nearer one ranks higher. Survivor m is an echo when fewer than four
+survivors j have c(j) > c(m), or c(j) = c(m) and lag(j) < lag(m). The
+echoes are reported in ascending lag with index 0 to 3.
+
 For example, with SEP = 4 and candidates at lags 10, 13 and 16 with values
 9, 8 and 7, lag 13 is removed by lag 10 and lag 16 by lag 13, so only lag
-10 is an echo.
+10 is an echo. With survivors at lags 20, 40, 60, 80 and 100 with values
+3000, 2000, 2000, 2000 and 2500, the echoes are lags 20, 40, 60 and 100.
 
 3.7 Interpolation and range
 ---------------------------
@@ -269,7 +272,9 @@ Stage       Work
 s1          input register, DATA samples only
 window      lag counter, three-sample window, threshold table read
 s2          threshold, neighbour, lag-limit and dead-window tests
-s3          separation ring and pending survivor, echo count, echo issue
+s3          separation ring and pending survivor
+s4          table of the four largest survivors
+issue       issue buffer, one echo a cycle after the channel end
 r1          interpolation operands, issued to the divider
 r2          sigma (multiply and shift), den_s and the SNR numerator
 r3          SNR range check, SNR operation queue, record slot, channel word
@@ -282,14 +287,25 @@ The separation stage keeps the candidates of the last SEP - 1 lags in a
 at once, and it survives the earlier candidates when no entry still inside
 its window is as large. At most one survivor is pending, because a later
 survivor inside SEP is larger than it and replaces it. The pending survivor
-becomes an echo when SEP lags have passed without such a replacement, or at
-the channel end. Ring entries leave when SEP lags old, at most one a cycle,
+is final when SEP lags have passed without such a replacement, or at the
+channel end. Ring entries leave when SEP lags old, at most one a cycle,
 because candidates are at least two lags apart.
 
-The channel's last echo is known only at the channel end. If it has already
-been issued, the record stage marks its queue slot as the last one then.
-The record stage reads the pending survivor in the cycle of the issue,
-before a new survivor can replace it.
+Stage s4 keeps the four largest final survivors of the channel in a table
+in lag order. An entry holds the lag, a, c0, b, the edge flag and the
+segment factor f_s, from which r2 forms the segment sigma again. A survivor
+is appended while fewer than four are kept. Otherwise it replaces the
+smallest entry when it is strictly larger, the farthest of several equal
+smallest entries is the one replaced, and the entries above it move down
+one place, so the table stays in lag order. Because the survivors arrive in
+lag order, this keeps exactly the echoes of section 3.6.
+
+Which survivors are echoes is known only at the channel end. The table is
+then copied to a 4-entry issue buffer and cleared for the next channel, and
+the buffer issues its echoes in lag order, one a cycle, or the no-echo
+record. The last of them carries the channel end, which queues the channel
+word (ASAT covers the whole channel) and, after r3, releases the threshold
+bank.
 
 The threshold engine starts a channel when its summary, weights and gain
 are at the queue heads and a table bank is free. It forms M, P and
@@ -303,9 +319,21 @@ r3.
 The divider takes one operation a cycle. The interpolation of a record is
 issued from r1 and always gets it. The SNR operation waits in a 3-entry
 queue for a cycle without an interpolation, and the ratios take the
-remaining cycles. A channel has at most four echoes, and each needs two
-slots, so the ratios are held for at most a few cycles. Offsets and SNR
-quotients each return in record order and fill the record's queue slot.
+remaining cycles. Offsets and SNR quotients each return in record order and
+fill the record's queue slot.
+
+The operands of the kept survivors are held in s4, and the interpolation
+and SNR are computed only for the final echoes, after the channel's last
+sample. At SEP 1 or 2 a survivor can come every two lags, and two slots
+for each of them would hold the ratios for most of a channel. A channel uses
+at most eight divider slots, in one burst of at most eight cycles. The
+ratios of the next channel do not meet this burst when its summary keeps
+the 120-cycle rule below, because the engine is then done at least 48
+cycles before the channel end. The ratios of the channel after next start
+only after the burst's last record has released its bank in r3, when at
+most two SNR operations are still queued. A ratio therefore waits at most
+eight cycles for the divider. The longest wait measured by ``make test-pk``
+is 1 cycle, and 0 cycles in the case ``sep_dense``.
 
 The summary of a channel must reach ``mdt_pk`` at least 120 cycles before
 the channel's first data sample, and the weights and the gain no later than
@@ -315,10 +343,9 @@ sets and three gains may wait. The engine is busy for 64 to 72 cycles a
 channel, and the case ``late_info`` runs 16 channels back to back with every
 summary 120 cycles ahead (both measured by ``make test-pk``).
 
-A channel's records are held until its last sample has been tested, because
-ASAT covers the whole channel. They then leave at most one a cycle, the
-last of them at most 39 cycles after the channel's last sample (measured by
-``make test-pk``).
+A channel's records leave at most one a cycle after its last sample. The
+last of them leaves at most 44 cycles after the channel's last sample
+(measured by ``make test-pk``, whose cases fail above 80 cycles).
 
 5 Divider and square root
 =========================
@@ -384,7 +411,8 @@ An edge echo and a no-echo record divide 0 by 1, and so does an SNR that is
 The unit bench ``pk`` drives ``mdt_pk`` with channel jobs and compares every
 record bit for bit with a transaction-level model written from section 3.
 The model applies the separation rule of section 3.6 to every pair of
-candidates, not in stream order. Flush and template samples with random
+candidates, not in stream order, and ranks every survivor against all
+others to find the echoes. Flush and template samples with random
 contents and side-band, random gaps and random idle bus values are mixed
 into the stream. A PULSE job's gain word carries random bits, which the unit
 must ignore.
@@ -393,9 +421,13 @@ The bound checkers assert range order within a channel, the echo index, at
 most four echoes, a zero gain in no-echo records, one ``pk_rec_last`` per
 data job, threshold banks ready at each channel's first sample, at most two
 waiting summaries and weight sets and three waiting gains, a legal
-CFG_PK_SEP, room in the separation ring and the record queue, one issue a
-cycle, quotients that fit the divider, each offset ahead of its SNR, and the
-divider given to the interpolation in r1 and then to a waiting SNR. The bench ``pk_arith`` checks ``mdt_div``
+CFG_PK_SEP, room in the separation ring and the record queue, at most four
+kept survivors in lag order with each new survivor beyond them, a free
+issue buffer at every channel end, the channel end carried by the last
+record, quotients that fit the divider, each offset ahead of its SNR, and
+the divider given to the interpolation in r1 and then to a waiting SNR.
+Every case fails when a channel's last record leaves more than 80 cycles
+after its last sample. The bench ``pk_arith`` checks ``mdt_div``
 in four shapes, the unit's 36/28/28 among them, and ``mdt_sqrt`` in two
 against integer arithmetic.
 
@@ -407,16 +439,19 @@ Case              Stimulus
 single            one interpolated peak
 double            maxima inside and beyond CFG_PK_SEP, larger one winning
 tie               equal maxima inside CFG_PK_SEP, two-sample plateau
-many              six peaks, four echoes kept, and a falling chain of 127
-                  maxima two lags apart with SEP 4, which keeps only the
-                  first (the earlier stream-order rule kept 1, 5, 9 and 13)
+many              six rising peaks, of which the last four are kept (the
+                  first-four rule kept lags 30 to 121, so the expected
+                  lags changed to 91, 121, 151 and 181), and a falling
+                  chain of 127 maxima two lags apart with SEP 4, which
+                  keeps only the first
 edges             lag 0, lag N - 16, above N - 16 and lag N - 1 in PULSE,
                   lag 0 and N - 1 in CODED
 coded_lag         CODED maxima at N - L and above, L = 0
 dead              dead window k + W >= first_dead
 nobg, notpl       no-echo records with CLAMP and NOBG, or NOTPL
 flags             HSAT, CLAMP, ASAT in mid channel, on the first and on the
-                  last sample, four early echoes held for a late ASAT
+                  last sample, six equal echoes of which the nearest four
+                  are kept and carry a late ASAT
 snr               thresholds and SNR inside the U8.8 range
 formula           model thresholds against the real-valued formula, 1 %
 random_N          random settings, gains and floors, data around the
@@ -432,7 +467,10 @@ float             range against parabolic interpolation on float64 samples
 chains            rising, falling, equal and rising-then-falling chains of
                   2 to 6 maxima at spacings SEP - 1, SEP and SEP + 1 for SEP
                   3, 4 and 9, maxima at lag 0 and N - 1 with a neighbour
-                  inside SEP, and the example of section 3.6
+                  inside SEP, and the example of section 3.6 (the
+                  hand-written expectation now keeps the four largest
+                  survivors, so rising chains of five or six survivors
+                  report their last four)
 random_sep        10,000 channels of 256 bins, SEP 1 to 9, clusters of
                   maxima with few distinct heights, at either end now and
                   then
@@ -441,14 +479,26 @@ floor             zero background, single-photon maxima below the floor and
                   maximum exactly at the floor (3), and the floor off (0)
 exponents         one channel at g = -2, 0 and 3 with its samples scaled by
                   2^g, gains two jobs ahead
+largest           six survivors with the largest the farthest, the largest
+                  at lag N - 1, a main peak behind five and ahead of two
+                  equal sidelobes, and the largest removing a neighbour
+                  inside SEP
+tie_small         equal values among the smallest kept survivors, a larger
+                  survivor replacing the farthest of them, equal survivors
+                  after a full table, two value levels
+sep_dense         a maximum every other lag at SEP 1 and 2 (128 survivors a
+                  channel), 64 channels back to back with every summary
+                  120 cycles ahead, four echoes each, ratio wait at most 8
 ================= ===========================================================
 
-The expected echoes of ``chains``, ``floor`` and the directed cases are also
-written out by hand and compared with the model. ``random_sep`` counts the
-candidates removed only by a removed candidate, which a single pending
-maximum would keep, and fails below 500. ``exponents`` requires equal
-echoes, ranges, SNR and flags at the three exponents, amplitudes in the
-ratio 2^g and the gain field equal to g.
+The expected echoes of ``chains``, ``floor``, ``largest``, ``tie_small`` and
+the directed cases are also written out by hand and compared with the model.
+``random_sep`` counts the candidates removed only by a removed candidate,
+which a single pending maximum would keep, and fails below 500. It also
+counts the channels whose four largest survivors are not their first four,
+and fails below 200. ``exponents`` requires equal echoes, ranges, SNR and
+flags at the three exponents, amplitudes in the ratio 2^g and the gain field
+equal to g.
 
 The float case uses Gaussian and triangular pulses of 1 to 4 bins width at
 random sub-bin positions with a peak SNR of 10 to 40, at every N. The float

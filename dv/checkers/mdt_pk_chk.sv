@@ -191,8 +191,25 @@ module mdt_pk_cand_chk (
     input logic               pk_survive_3,
     input logic               pk_pend_expire_3,
     input logic signed [17:0] pk_c_s3,
-    input logic signed [17:0] pk_pend_c_q
+    input logic signed [17:0] pk_pend_c_q,
+    input logic               pk_keep_valid_s4,
+    input logic               pk_keep_end_s4,
+    input logic        [ 2:0] pk_top_count_q,
+    input logic        [10:0] pk_top_lag_0,
+    input logic        [10:0] pk_top_lag_1,
+    input logic        [10:0] pk_top_lag_2,
+    input logic        [10:0] pk_top_lag_3,
+    input logic        [10:0] pk_keep_lag_s4,
+    input logic               pk_out_active_q,
+    input logic        [ 2:0] pk_out_left_q
 );
+
+  logic [10:0] top_lag[4];
+
+  assign top_lag[0] = pk_top_lag_0;
+  assign top_lag[1] = pk_top_lag_1;
+  assign top_lag[2] = pk_top_lag_2;
+  assign top_lag[3] = pk_top_lag_3;
 
   a_tail_slot :
   assert property (@(posedge clk) disable iff (!rst_n) !(pk_tail_q && pk_eval_sample))
@@ -218,6 +235,33 @@ module mdt_pk_cand_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (pk_ring_valid_q == 32'd0) |-> (pk_ring_head_q == pk_ring_tail_q))
   else $error("TEST FAILED: empty separation ring with split pointers");
+
+  // Kept survivors in lag order, the newest farthest
+  a_top_count :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_top_count_q <= 3'd4)
+  else $error("TEST FAILED: %0d kept survivors", pk_top_count_q);
+
+  a_top_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pk_top_count_q < 3'd2 || top_lag[0] < top_lag[1]) &&
+      (pk_top_count_q < 3'd3 || top_lag[1] < top_lag[2]) &&
+      (pk_top_count_q < 3'd4 || top_lag[2] < top_lag[3]))
+  else $error("TEST FAILED: kept survivors out of lag order");
+
+  a_keep_after_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pk_keep_valid_s4 && pk_top_count_q != 3'd0) |->
+      (pk_keep_lag_s4 > top_lag[pk_top_count_q - 3'd1]))
+  else $error("TEST FAILED: survivor at lag %0d not beyond the kept ones", pk_keep_lag_s4);
+
+  // The issue buffer empties long before the next channel ends
+  a_out_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_keep_end_s4 |-> !pk_out_active_q)
+  else $error("TEST FAILED: channel end while the issue buffer is busy");
+
+  a_out_left :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_out_active_q |-> pk_out_left_q <= 3'd4)
+  else $error("TEST FAILED: %0d echoes left to issue", pk_out_left_q);
 
   // One pending survivor is enough: a survivor is larger than every earlier
   // candidate inside SEP, so it always outranks a pending one that has not
@@ -247,7 +291,17 @@ bind mdt_pk_cand mdt_pk_cand_chk u_mdt_pk_cand_chk (
     .pk_survive_3    (pk_survive_3),
     .pk_pend_expire_3(pk_pend_expire_3),
     .pk_c_s3         (pk_c_s3),
-    .pk_pend_c_q     (pk_pend_c_q)
+    .pk_pend_c_q     (pk_pend_c_q),
+    .pk_keep_valid_s4(pk_keep_valid_s4),
+    .pk_keep_end_s4  (pk_keep_end_s4),
+    .pk_top_count_q  (pk_top_count_q),
+    .pk_top_lag_0    (pk_top_q[0][10:0]),
+    .pk_top_lag_1    (pk_top_q[1][10:0]),
+    .pk_top_lag_2    (pk_top_q[2][10:0]),
+    .pk_top_lag_3    (pk_top_q[3][10:0]),
+    .pk_keep_lag_s4  (pk_keep_entry_s4[10:0]),
+    .pk_out_active_q (pk_out_active_q),
+    .pk_out_left_q   (pk_out_left_q)
 );
 
 // ============================================================================
@@ -258,7 +312,8 @@ module mdt_pk_rec_chk (
     input logic       rst_n,
     input logic       rec_valid_r1,
     input logic       rec_valid_r3,
-    input logic       rec_mark_r3,
+    input logic       rec_end_r3,
+    input logic       rec_last_r3,
     input logic       rec_pop,
     input logic [3:0] rec_used,
     input logic       rec_result_interp,
@@ -282,10 +337,9 @@ module mdt_pk_rec_chk (
       rec_valid_r3 |-> (rec_used < 4'd8 || rec_pop))
   else $error("TEST FAILED: record queue overrun");
 
-  a_mark_has_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_mark_r3 |-> (!rec_valid_r3 && rec_used != 4'd0))
-  else $error("TEST FAILED: last mark without a queued record");
+  a_end_with_last :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_end_r3 |-> (rec_valid_r3 && rec_last_r3))
+  else $error("TEST FAILED: channel end without its last record");
 
   // A record's offset returns before its SNR, and never more offsets than
   // records in the queue
@@ -306,7 +360,8 @@ bind mdt_pk_rec mdt_pk_rec_chk u_mdt_pk_rec_chk (
     .rst_n            (rst_n),
     .rec_valid_r1     (rec_valid_r1),
     .rec_valid_r3     (rec_valid_r3),
-    .rec_mark_r3      (rec_mark_r3),
+    .rec_end_r3       (rec_end_r3),
+    .rec_last_r3      (rec_last_r3),
     .rec_pop          (rec_pop),
     .rec_used         (rec_used),
     .rec_result_interp(rec_result_interp),

@@ -259,8 +259,10 @@ def detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from, c_max):
             if all(y[m] > y[j] for j in cand if m - sep < j < m) and
             all(y[m] >= y[j] for j in cand if m < j < m + sep)]
 
+    # four largest remaining maxima in range order, the nearer of equal ones
+    largest = sorted(kept, key=lambda m: (-y[m], m))[:4]
     result = []
-    for k in kept[:4]:
+    for k in sorted(largest):
         edge = k == 0 or k == n - 1 or (not coded and k > n - 16)
         if edge:
             continue

@@ -947,7 +947,8 @@ package mdt_lane_model_pkg;
   endfunction
 
   // Separation: a candidate is removed by any other candidate closer than
-  // SEP that is larger, or equal and earlier
+  // SEP that is larger, or equal and earlier. Past four survivors the
+  // smallest goes, the farthest of equal ones first.
   function automatic void lm_separate(longint c[], int cand[$], int sep, ref int kept[$]);
     kept.delete();
     foreach (cand[i]) begin
@@ -960,7 +961,15 @@ package mdt_lane_model_pkg;
         if (spacing >= sep) continue;
         if (c[cand[j]] > c[cand[i]] || (c[cand[j]] == c[cand[i]] && cand[j] < cand[i])) removed = 1;
       end
-      if (!removed && kept.size() < 4) kept.push_back(cand[i]);
+      if (!removed) kept.push_back(cand[i]);
+    end
+
+    // four largest, range order kept
+    while (kept.size() > 4) begin
+      int drop;
+      drop = 0;
+      foreach (kept[i]) if (c[kept[i]] <= c[kept[drop]]) drop = i;
+      kept.delete(drop);
     end
   endfunction
 

@@ -854,6 +854,7 @@ package mdt_ref_pkg;
     function void peaks(int c);
       int n, l, wp;
       int cand[$];
+      int survivor[$];
       int echo_lag[$];
       logic [7:0] flags;
       n  = cfg_bins(cfg);
@@ -897,7 +898,20 @@ package mdt_ref_pkg;
               (corr[c][cand[j]] == corr[c][cand[i]] && j < i))
             removed = 1;
         end
-        if (!removed && echo_lag.size() < 4) echo_lag.push_back(cand[i]);
+        if (!removed) survivor.push_back(cand[i]);
+      end
+
+      // rank among the survivors: an echo is kept when fewer than four
+      // others are larger, or equal and nearer
+      foreach (survivor[i]) begin
+        int beaten;
+        beaten = 0;
+        foreach (survivor[j]) begin
+          if (corr[c][survivor[j]] > corr[c][survivor[i]] ||
+              (corr[c][survivor[j]] == corr[c][survivor[i]] && j < i))
+            beaten++;
+        end
+        if (beaten < 4) echo_lag.push_back(survivor[i]);
       end
 
       foreach (echo_lag[i]) begin

@@ -757,7 +757,8 @@ module tb_lane_model;
   endfunction
 
   // Monotone chains: rising keeps the last, falling and equal keep the
-  // first, when the spacing is below SEP; otherwise every maximum stays
+  // first, when the spacing is below SEP; otherwise every maximum stays and
+  // the four largest are kept, the last four of a rising chain
   function automatic void add_monotone(int sep, int count, int spacing, int start, string shape);
     int lags[$], heights[$], survivors[$];
     for (int i = 0; i < count; i++) begin
@@ -769,7 +770,10 @@ module tb_lane_model;
     if (spacing >= sep) survivors = lags;
     else if (shape == "rising") survivors.push_back(lags[count-1]);
     else survivors.push_back(lags[0]);
-    while (survivors.size() > 4) void'(survivors.pop_back());
+    while (survivors.size() > 4) begin
+      if (shape == "rising") void'(survivors.pop_front());
+      else void'(survivors.pop_back());
+    end
     add_chain($sformatf("%s n%0d sep%0d d%0d at%0d", shape, count, sep, spacing, start), sep, lags,
               heights, survivors);
   endfunction
@@ -799,7 +803,31 @@ module tb_lane_model;
     add_chain("hill", 4, '{10, 13, 16}, '{5, 9, 5}, '{13});
     add_chain("removed still removes", 4, '{10, 13, 16, 19}, '{9, 8, 7, 6}, '{10});
     add_chain("wide separation", 63, '{10, 72, 134}, '{5, 9, 7}, '{72});
-    add_chain("five apart", 4, '{10, 20, 30, 40, 50}, '{5, 6, 7, 8, 9}, '{10, 20, 30, 40});
+    add_chain("five apart", 4, '{10, 20, 30, 40, 50}, '{5, 6, 7, 8, 9}, '{20, 30, 40, 50});
+
+    // more than four survivors: the four largest in range order
+    add_chain("six, largest farthest", 4, '{20, 40, 60, 80, 100, 120}, '{90, 30, 80, 40, 70, 200},
+              '{20, 60, 100, 120});
+    add_chain("six, rising to the far end", 9, '{10, 30, 50, 70, 90, 110},
+              '{10, 20, 30, 40, 50, 60}, '{50, 70, 90, 110});
+    add_chain("six, tie at the smallest kept", 4, '{20, 40, 60, 80, 100, 120},
+              '{100, 50, 50, 90, 50, 120}, '{20, 40, 80, 120});
+    add_chain("six, tie ahead of the largest", 4, '{20, 40, 60, 80, 100, 120},
+              '{60, 90, 60, 95, 60, 99}, '{20, 40, 80, 120});
+    add_chain("six, five equal after the largest", 4, '{20, 40, 60, 80, 100, 120},
+              '{300, 70, 70, 70, 70, 70}, '{20, 40, 60, 80});
+    add_chain("six, largest last, five equal", 4, '{20, 40, 60, 80, 100, 120},
+              '{70, 70, 70, 70, 70, 300}, '{20, 40, 60, 120});
+    add_chain("six, three pairs", 4, '{20, 40, 60, 80, 100, 120}, '{50, 80, 50, 80, 50, 80},
+              '{20, 40, 80, 120});
+    add_chain("removed maxima take no place", 4, '{10, 12, 30, 50, 70, 90},
+              '{200, 250, 20, 30, 40, 50}, '{12, 50, 70, 90});
+    add_chain("separation then selection", 4, '{10, 13, 30, 50, 70, 90, 110},
+              '{5, 100, 6, 7, 8, 9, 10}, '{13, 70, 90, 110});
+    add_chain("edges count", 4, '{0, 40, 80, 120, 160, 255}, '{10, 20, 30, 40, 50, 60},
+              '{80, 120, 160, 255});
+    add_chain("edge at lag 0 kept", 4, '{0, 40, 80, 120, 160, 255}, '{60, 20, 30, 10, 50, 40},
+              '{0, 80, 160, 255});
   endfunction
 
   task automatic run_chain(chain_t ch, ref longint got_lags[$], output string seen);
@@ -942,7 +970,7 @@ module tb_lane_model;
     w = lm_pulse_weights(cfg);
     info = flat_info(256, 400);  // one count a bin, 16 sample units: T = 16
 
-    // separation, tie to the nearer, first four
+    // separation, tie to the nearer, four largest in range order
     c = new[256];
     foreach (c[k]) c[k] = 0;
     c[20] = 100;
@@ -955,7 +983,7 @@ module tb_lane_model;
     c[160] = 300;
     c[200] = 300;
     res = lm_peak(cfg, info, w, c, 0, 3);
-    lags = '{22, 40, 60, 100};
+    lags = '{22, 40, 160, 200};
     expect_lags(res, lags, "separation");
     if (rec_field(res.records[0], 32, 16) != 16'hBEEF || rec_field(res.records[0], 4, 4) != 3)
       fail("frame or channel field");
@@ -1210,7 +1238,7 @@ module tb_lane_model;
       sigma_f[s] = (info.dseg[s] > 0) ?
           16.0 * gain * $sqrt(b * w2 * real'(cfg.shots) / real'(info.dseg[s])) : 1.0e30;
 
-    // candidates, separation, first four
+    // candidates, separation, four largest with the nearer of equal ones
     for (int k = 0; k < n; k++) begin
       int  seg;
       real thr;
@@ -1234,7 +1262,13 @@ module tb_lane_model;
         if (yf[cand[j]] > yf[cand[i]] || (yf[cand[j]] == yf[cand[i]] && cand[j] < cand[i]))
           removed = 1;
       end
-      if (!removed && kept.size() < 4) kept.push_back(cand[i]);
+      if (!removed) kept.push_back(cand[i]);
+    end
+    while (kept.size() > 4) begin
+      int drop;
+      drop = 0;
+      foreach (kept[i]) if (yf[kept[i]] <= yf[kept[drop]]) drop = i;
+      kept.delete(drop);
     end
 
     foreach (kept[i]) begin

@@ -204,6 +204,27 @@ module tb_lane_vs_model;
   lm_template lane_tpl = null;
   longint     template_samples[256];
 
+  // Prepared histograms, taken by run_frame ahead of drawn ones. A channel
+  // with hand-derived echo lags is checked against them as well.
+  typedef struct {
+    longint h[];
+    int     lags[$];
+    bit     check_lags;
+  } preset_t;
+
+  preset_t presets[$];
+
+  function automatic void add_spikes(int n, int at[$], int heights[$], int lags[$],
+                                     bit check_lags = 1);
+    preset_t p;
+    p.h = new[n];
+    foreach (p.h[k]) p.h[k] = 0;
+    foreach (at[i]) p.h[at[i]] = heights[i];
+    p.lags = lags;
+    p.check_lags = check_lags;
+    presets.push_back(p);
+  endfunction
+
   task automatic set_slot(input bit slot, input lm_cfg cfg);
     sch_snap[slot*MDT_SNAP_W+:MDT_SNAP_W] <= cfg.to_snap();
     @(posedge clk);
@@ -310,13 +331,30 @@ module tb_lane_vs_model;
       int early, style;
       lm_peak_result res;
       logic [MDT_JINFO_W-1:0] info;
+      preset_t preset;
+      bit use_preset;
       style = int'(rnd_range(0, 7));
-      make_hist(cfg, style, h, early);
+      if (presets.size() > 0) begin
+        preset = presets.pop_front();
+        h = preset.h;
+        early = 0;
+        use_preset = 1;
+      end else begin
+        make_hist(cfg, style, h, early);
+        use_preset = 0;
+      end
       // A counts accepted events, so a bin held at 4,095 may hide more
       accepted = 0;
       foreach (h[k]) accepted += h[k];
-      if (style == 7 && !cfg.first_photon) accepted += rnd_range(0, 3000);
+      if (style == 7 && !cfg.first_photon && !use_preset) accepted += rnd_range(0, 3000);
       res = lm_channel(cfg, h, early, channels[c], cfg.notpl ? null : lane_tpl, accepted);
+      // prepared channels give four echoes
+      if (use_preset && (res.lags.size() != 4 || (preset.check_lags && res.lags != preset.lags)))
+      begin
+        $display("MODEL frame %0d ch %0d: echoes at %p, expected four%s", frame, channels[c],
+                 res.lags, preset.check_lags ? $sformatf(" at %p", preset.lags) : "");
+        mismatches++;
+      end
       foreach (res.records[i]) begin
         expect_t e;
         e.rec = res.records[i];
@@ -499,6 +537,40 @@ module tb_lane_vs_model;
               cfg.pk_min, cfg.pk_sep, cfg.pk_k, job);
           run_frame(f, cfg, channels, job);
         end
+      end
+      "select": begin
+        // More than four survivors: spikes on a dark background, so a PULSE
+        // spike at bin b is a maximum at lag b - 7 of the FIR
+        channels = '{0, 1, 2, 3};
+        add_spikes(256, '{27, 67, 107, 147, 187, 227}, '{90, 30, 80, 40, 70, 200},
+                   '{20, 100, 180, 220});
+        add_spikes(256, '{27, 67, 107, 147, 187, 227}, '{100, 50, 50, 90, 50, 120},
+                   '{20, 60, 140, 220});
+        add_spikes(256, '{27, 67, 107, 147, 187, 255}, '{70, 70, 70, 70, 70, 300},
+                   '{20, 60, 100, 248});
+        add_spikes(256, '{27, 67, 107, 147, 187, 227}, '{50, 80, 50, 80, 50, 80},
+                   '{20, 60, 140, 220});
+        run_frame(0, frame_cfg(0, 0, 0), channels, 0);
+        channels = '{4, 5};
+        add_spikes(1024, '{107, 207, 307, 407, 507, 607, 707, 807},
+                   '{20, 30, 40, 50, 60, 70, 80, 90}, '{500, 600, 700, 800});
+        add_spikes(1024, '{107, 147, 307, 407, 507, 607}, '{150, 200, 30, 40, 50, 60},
+                   '{140, 400, 500, 600});
+        cfg = frame_cfg(2, 0, 0);
+        cfg.pk_sep = 63;
+        run_frame(1, cfg, channels, 0);
+        // FIRST_PHOTON: equal counts correct to larger values further out
+        channels = '{8, 9};
+        add_spikes(256, '{27, 67, 107, 147, 187, 227}, '{70, 70, 70, 70, 70, 70},
+                   '{100, 140, 180, 220});
+        add_spikes(256, '{27, 67, 107, 147, 187, 227}, '{90, 30, 80, 40, 70, 200},
+                   '{20, 100, 180, 220});
+        run_frame(2, frame_cfg(0, 0, 1), channels, 0);
+        // CODED: every spike gives one maximum per template pulse
+        channels = '{6, 7};
+        add_spikes(512, '{60, 150, 250}, '{40, 80, 160}, '{}, 0);
+        add_spikes(512, '{30, 200, 280}, '{200, 60, 120}, '{}, 0);
+        run_frame(3, frame_cfg(1, 1, 0), channels, 1);
       end
       "mixed": begin
         gap_percent = 20;

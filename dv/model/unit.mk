@@ -25,4 +25,4 @@ lvm_SRCS   := $(COMMON_RTL) $(LANE_RTL) $(LANE_CHK) dv/model/mdt_lane_model_pkg.
               dv/model/tb_lane_vs_model.sv
 lvm_FLAGS  := -CFLAGS -O0
 
-TESTS += lvm.pulse lvm.coded lvm.mixed lvm.auto lvm.random
+TESTS += lvm.pulse lvm.coded lvm.mixed lvm.auto lvm.random lvm.select

@@ -182,6 +182,7 @@ function automatic void m_channel(pk_snap_t snap, pk_job job, ref pk_rec_t out[$
   bit asat = 0;
   bit [7:0] flags = '0;
   int cand[$];
+  int survivors[$];
   int echoes[$];
 
   foreach (job.asat[i]) asat |= job.asat[i];
@@ -220,7 +221,18 @@ function automatic void m_channel(pk_snap_t snap, pk_job job, ref pk_rec_t out[$
       if (job.data[cand[j]] > job.data[cand[i]]) removed = 1;
       if (job.data[cand[j]] == job.data[cand[i]] && cand[j] < cand[i]) removed = 1;
     end
-    if (!removed && echoes.size() < 4) echoes.push_back(cand[i]);
+    if (!removed) survivors.push_back(cand[i]);
+  end
+
+  // a survivor is reported when fewer than four others outrank it, being
+  // larger, or equal and nearer
+  foreach (survivors[i]) begin
+    int above = 0;
+    foreach (survivors[j]) begin
+      if (job.data[survivors[j]] > job.data[survivors[i]]) above++;
+      else if (job.data[survivors[j]] == job.data[survivors[i]] && j < i) above++;
+    end
+    if (above < 4) echoes.push_back(survivors[i]);
   end
 
   if (echoes.size() == 0) begin

@@ -9,6 +9,7 @@ module tb_pk;
 
   localparam DW = MDT_DATA_W;
   localparam LEAD = 120;
+  localparam RECORD_LATENCY_MAX = 80;
   localparam DATA_MAX = (1 << (DW - 1)) - 1;
   localparam DATA_MIN = -(1 << (DW - 1));
 
@@ -408,6 +409,19 @@ module tb_pk;
     end
   end
 
+  // Longest wait of a ratio for the shared divider
+  longint ratio_wait = 0;
+  longint ratio_wait_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_dut.thr_div_req || u_dut.pk_thr_grant) begin
+      ratio_wait = 0;
+    end else begin
+      ratio_wait++;
+      if (ratio_wait > ratio_wait_max) ratio_wait_max = ratio_wait;
+    end
+  end
+
   // Threshold engine occupancy, from start to the last table write
   always @(posedge clk) begin
     if (rst_n && u_dut.u_thr.thr_start) thr_start_cycle = cycle;
@@ -463,6 +477,13 @@ module tb_pk;
     $display("  last record at most %0d cycles after the last sample, threshold engine %0d cycles",
              record_latency_max, thr_busy_max);
     $display("  summary at least %0d cycles ahead of its channel", lead_min);
+    $display("  a ratio waited at most %0d cycles for the divider", ratio_wait_max);
+    if (record_latency_max > RECORD_LATENCY_MAX)
+      fail($sformatf(
+           "last record %0d cycles after the last sample, limit %0d",
+           record_latency_max,
+           RECORD_LATENCY_MAX
+           ));
   endtask
 
   function automatic void clear_run();

@@ -317,7 +317,7 @@ task automatic case_many();
   job = job_default(5);
   for (int p = 0; p < 6; p++) add_triangle(job, 30.0 + 30 * p + 0.25 * p, 3000.0 + 500 * p, 4.0);
   add_job(job);
-  expect_lags(0, '{30, 60, 91, 121});
+  expect_lags(0, '{91, 121, 151, 181});
   job = job_default(6);
   for (int p = 0; p < 127; p++) job.data[2*p+1] = 5000 - p;
   add_job(job);
@@ -594,12 +594,25 @@ endtask
 // Expected survivors of a chain of spikes spaced so that only neighbours are
 // closer than SEP, written from the chain shape rather than from the model
 function automatic void chain_expect(int lags[$], int heights[$], int sep, ref int want[$]);
+  int kept[$];
   want.delete();
   foreach (lags[i]) begin
     bit removed = 0;
     if (i > 0 && lags[i] - lags[i-1] < sep && heights[i-1] >= heights[i]) removed = 1;
     if (i + 1 < lags.size() && lags[i+1] - lags[i] < sep && heights[i+1] > heights[i]) removed = 1;
-    if (!removed && want.size() < 4) want.push_back(lags[i]);
+    if (!removed) kept.push_back(i);
+  end
+  keep_largest(kept, heights);
+  foreach (kept[i]) want.push_back(lags[kept[i]]);
+endfunction
+
+// Drops the smallest entry, the last of equal ones, until four are left.
+// The entries are positions in ascending lag order.
+function automatic void keep_largest(ref int kept[$], input int heights[$]);
+  while (kept.size() > 4) begin
+    int drop = 0;
+    foreach (kept[i]) if (heights[kept[i]] <= heights[kept[drop]]) drop = i;
+    kept.delete(drop);
   end
 endfunction
 
@@ -690,6 +703,7 @@ task automatic case_random_sep();
   int frames_needed = (channels + 15) / 16;
   int echo_hist[5] = '{0, 0, 0, 0, 0};
   int removed_by_removed = 0;
+  int past_first_four = 0;
   watchdog_limit = 40_000_000;
   for (int f = 0; f < frames_needed; f++) begin
     pk_snap_t snap = snap_default(0);
@@ -724,18 +738,22 @@ task automatic case_random_sep();
     m_channel(frames[jobs[j].frame_index], jobs[j], recs);
     foreach (recs[i]) if (recs[i].data[3:0] == 4'h1) echoes++;
     echo_hist[echoes]++;
-    removed_by_removed += chain_count(frames[jobs[j].frame_index], jobs[j]);
+    removed_by_removed += chain_count(frames[jobs[j].frame_index], jobs[j], past_first_four);
   end
   $display("  channels with 0..4 echoes: %0d %0d %0d %0d %0d", echo_hist[0], echo_hist[1],
            echo_hist[2], echo_hist[3], echo_hist[4]);
   $display("  %0d candidates removed only by a removed candidate", removed_by_removed);
+  $display("  %0d channels with an echo beyond the first four survivors", past_first_four);
   if (removed_by_removed < 500) fail("too few chains in the random separation case");
+  if (past_first_four < 200) fail("too few channels with more than four survivors");
   gap_percent = 0;
   run_and_check();
 endtask
 
-// Candidates whose only larger neighbours inside SEP are themselves removed
-function automatic int chain_count(pk_snap_t snap, pk_job job);
+// Candidates whose only larger neighbours inside SEP are themselves removed.
+// Also counts the channel in reordered when its four largest survivors are
+// not its first four.
+function automatic int chain_count(pk_snap_t snap, pk_job job, ref int reordered);
   pk_thr_t thr = m_thresholds(snap, job);
   int cand[$];
   bit removed[$];
@@ -769,8 +787,94 @@ function automatic int chain_count(pk_snap_t snap, pk_job job);
     end
     if (!by_survivor) count++;
   end
+  begin
+    int kept[$];
+    int heights[$];
+    foreach (cand[i]) begin
+      heights.push_back(job.data[cand[i]]);
+      if (!removed[i]) kept.push_back(i);
+    end
+    if (kept.size() > 4) begin
+      keep_largest(kept, heights);
+      if (!first_four_kept(removed, kept)) reordered++;
+    end
+  end
   return count;
 endfunction
+
+// True when kept holds exactly the first four survivors
+function automatic bit first_four_kept(bit removed[$], int kept[$]);
+  int seen = 0;
+  foreach (removed[i]) begin
+    if (removed[i]) continue;
+    if (seen < 4 && kept[seen] != i) return 0;
+    seen++;
+  end
+  return 1;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Four largest survivors
+// ----------------------------------------------------------------------------
+// Spikes on a zero background, threshold 1000, one job per height list, the
+// spikes 20 lags apart from lag 20 unless a lag list is given
+task automatic spike_job(int heights[$], int lags[$], int want[$]);
+  pk_job job = job_default(jobs.size() % 16);
+  foreach (heights[i]) begin
+    int lag = (lags.size() > 0) ? lags[i] : 20 + 20 * i;
+    job.data[lag] = heights[i];
+  end
+  add_job(job);
+  expect_lags(jobs.size() - 1, want);
+endtask
+
+task automatic case_largest();
+  int none[$];
+  new_frame(snap_default(0));
+  spike_job('{3000, 3100, 3200, 3050, 3300, 5000}, none, '{40, 60, 100, 120});
+  spike_job('{3000, 3100, 3200, 3300, 3400, 6000}, '{20, 40, 60, 80, 100, 255},
+            '{60, 80, 100, 255});
+  // nearer sidelobes ahead of the main return and behind it
+  spike_job('{2000, 2000, 2000, 2000, 2000, 8000, 2000, 2000}, '{10, 20, 30, 40, 50, 200, 210, 220},
+            '{10, 20, 30, 200});
+  // the largest removes a nearer neighbour inside SEP
+  spike_job('{3000, 3100, 3200, 3300, 2900, 5000}, '{20, 40, 60, 80, 150, 152}, '{40, 60, 80, 152});
+  run_and_check();
+endtask
+
+task automatic case_tie_small();
+  int none[$];
+  new_frame(snap_default(0));
+  spike_job('{3000, 2000, 2000, 4000, 2000, 3500}, none, '{20, 40, 80, 120});
+  spike_job('{2000, 2000, 2000, 2000, 2500}, none, '{20, 40, 60, 100});
+  spike_job('{2000, 2000, 2000, 2000, 2000, 2000}, none, '{20, 40, 60, 80});
+  spike_job('{2000, 3000, 2000, 3000, 2000, 2500}, none, '{20, 40, 80, 120});
+  spike_job('{3000, 2000, 3000, 2000, 3000, 2000, 3000}, none, '{20, 60, 100, 140});
+  spike_job('{2000, 3000, 3000, 3000, 2000, 3000}, none, '{40, 60, 80, 120});
+  run_and_check();
+endtask
+
+// A maximum every other lag at SEP 1 and 2, so every one survives, on back
+// to back channels with the summaries at the 120-cycle limit
+task automatic case_sep_dense();
+  for (int f = 0; f < 4; f++) begin
+    pk_snap_t snap = snap_default(0);
+    snap.pksep = 1 + f % 2;
+    new_frame(snap);
+    for (int c = 0; c < 16; c++) begin
+      pk_job job = job_default(c);
+      for (int k = 0; k < 256; k++) begin
+        job.data[k] = (k % 2 == 1) ? 1500 + 100 * $urandom_range(0, 7) : $urandom_range(0, 900);
+      end
+      add_job(job);
+    end
+  end
+  gap_percent = 0;
+  info_delay  = 256 - LEAD - 10;
+  run_and_check();
+  if (echo_count != 64 * 4) fail($sformatf("%0d echoes, wanted 256", echo_count));
+  if (ratio_wait_max > 8) fail($sformatf("a ratio waited %0d cycles", ratio_wait_max));
+endtask
 
 // ----------------------------------------------------------------------------
 // Detection floor
@@ -892,6 +996,9 @@ task automatic run_case(string name);
     "random_sep": case_random_sep();
     "floor": case_floor();
     "exponents": case_exponents();
+    "largest": case_largest();
+    "tie_small": case_tie_small();
+    "sep_dense": case_sep_dense();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
