@@ -27,7 +27,7 @@ TESTS += dvself.tdc_random dvself.tdc_rate dvself.tdc_directed dvself.tdc_negati
 BENCHES   += top
 top_TOP   := tb_mdt_top
 top_SRCS   = $(TOP_SRCS) $(filter-out $(COMMON_CHK),$(wildcard dv/checkers/*.sv)) \
-             $(DV_COMMON) dv/top/tb_mdt_top.sv
+             $(DV_COMMON) dv/top/tb_mdt_top.sv dv/cover/mdt_top_cov.sv
 top_DEPS  := rtl/mdt_top.f $(DV_COMMON_DEPS)
 top_FLAGS := --timescale 1ns/1ps -DMDT_DV_ROOT=\"$(CURDIR)\"
 
