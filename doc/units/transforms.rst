@@ -530,6 +530,34 @@ binary template left the typical spectrum product a few hundred LSB above
 the rounding step, and the correlation SQNR fell to 36.5 dB at 2,048
 points (``make sdf-sqnr`` with the 18-bit inverse and P = S S_t).
 
+The error of that first plan was split by source with the bit-exact model
+``dv/model/sdf_fixed.py``: each source in turn was replaced by exact
+arithmetic while every other stayed bit-exact, at 2,048 points on five
+full-scale random histograms with the 256-chip random binary template. The
+runs used a one-off script around the model that is not part of the
+repository, so no make target reproduces this table. The following table
+gives the share of the error power that each source carried, with rounding
+half to even.
+
+================================ ============ =============================
+Source                           Share        SQNR with only this source
+================================ ============ =============================
+product shift (``mdt_xsp``)      33 %         44.0 dB
+first inverse halving            21 %         40.7 dB
+inverse twiddle rounding         14 %         41.4 dB
+second inverse halving           12 %         44.5 dB
+each forward halving             under 1 %    66 to 90 dB
+forward twiddle rounding         under 1 %    65.3 dB
+twiddle quantization             under 1 %    95 dB or more
+template spectrum                under 1 %    69.7 dB
+================================ ============ =============================
+
+Nearly all the error was made in or after the product, and twiddles of 16
+fraction bits changed the result by less than 0.2 dB. Rounding half to even
+instead of half up gained 0.8 to 1.9 dB with the register masks and about
+6 dB once fraction bits were kept after the product. The product bound from
+T_pk and three fraction bits in the inverse gave the figures of section 9.
+
 8 Verification
 ==============
 
