@@ -65,9 +65,9 @@ R2-1  After Coates correction late bins carry a     data         The noise term 
       variance about S/D times the counts, so one   corruption   by sqrt(S / D_s) of the segment under the
       ambient photon late in a 400-shot first-                   filter window, and no maximum whose window
       PHOTON histogram passes the threshold                      covers the clamped bin is reported
-R2-2  The default forward schedule, chosen for      missed       Low-count SQNR and range error are          ``sdf.lowcount``; still open, known issue K2
-      full-scale histograms, reduces a 400-shot     target       measured; see the known issues for the
-      histogram to a few LSBs                                    schedule rule
+R2-2  The default forward schedule, chosen for      missed       Every job gets its own halving plan from    ``sdf.lowcount``, ``lmodel.lowcount``
+      full-scale histograms, reduces a 400-shot     target       bounds known before its first sample
+      histogram to a few LSBs                                    (revision 2, RV-1 below)
 R2-3  A short CODED frame waits at admission for    hang         The template job is queued at preparation,  ``sch.short_coded``, ``top.coded_short``
       its own template job, which only starts at                 not at admission, and counts in the
       admission                                                  backlog until fed
@@ -129,3 +129,26 @@ ASAT flag. A full-scale random histogram (every bin near 4,095) cannot be
 built through the TDC ports within a frame, so at the top level RV-1 uses
 random channels at the TDC rate limit next to a saturated bin-0 channel, and
 the full-scale case is left to the transform and lane model cases.
+
+4 Changes Found by Measurement and Test
+=======================================
+
+Three rules of revision 2 were changed after the design was built, each
+because a measurement or a test case showed a fault. The following table
+lists them.
+
+===== ============================================= ============ =========================================== ==============================================================
+Id    Failing case                                  Severity     Fix                                         Test or run
+===== ============================================= ============ =========================================== ==============================================================
+C-1   With worst-case bounds alone, a template of   missed       The product is bounded by the peak of the   ``sdf.sqnr``, ``sdf.edge``, ``lmodel.sqnr``
+      both signs leaves the product and the         target       stored template spectrum, and the inverse
+      correlation far below their bounds, and the                transform keeps three fraction bits
+      SQNR at 2,048 points falls to 36.5 dB
+C-2   The exact separation rule needs every         missed       CFG_PK_SEP is limited to 1 to 63 bins and   ``pk.chains``, ``pk.random_sep``, ``reg.limits``,
+      candidate of the last CFG_PK_SEP - 1 lags,    target       a ring of 32 candidates is compared in      ``top.regs_limits``
+      not one pending maximum (SEP 4, maxima 10,                 parallel
+      13, 16 of heights 9, 8, 7)
+C-3   With a unipolar code of equal chips, nearer   data         The four largest surviving maxima are       ``pk.largest``, ``pk.tie_small``, ``lvm.select``,
+      sidelobe maxima fill the four echo slots and  corruption   reported, in range order                    ``top.coded_auto_1024_graded``; the residual miss is known
+      the main return is not reported                                                                        issue K8
+===== ============================================= ============ =========================================== ==============================================================
