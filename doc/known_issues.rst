@@ -12,39 +12,65 @@ reported as a known failure by ``make test``.
 ===== ======================================================================
 Id    Issue
 ===== ======================================================================
-K1    Correlation SQNR at 2,048 points is 54.8 dB against the 55 dB target
-      on the fixed seed of ``make sdf-sqnr`` (worst of three draws; 67.2,
-      58.7 and 68.0 dB at 256, 512 and 1,024 points). Two schedule and
-      datapath iterations did not close the gap. Test ``sdf.sqnr``.
-K2    Low-count histograms lose most of their precision in the forward
-      transform: a 400-shot histogram with a 50-photon echo reaches -13.9 dB
-      SQNR with the reset schedule and -3.0 dB with a low-count schedule
-      (``make sdf-sqnr``, case ``sdf.lowcount``). The template job uses the
-      same forward schedule as the data, so no single CFG_SCALE_FWD serves
-      both. No automatic per-frame schedule exists.
 K3    The latency target is measured from the last accepted timestamp, so
       dark shots at the end of a frame add their periods to it. With three
       dark shots of 600 cycles at the end of 512-bin frames the measured
       latency is 7,211 cycles against 6,000 (``make top-latency``, case
       ``top.dark_tail_512``). No schedule can complete a frame before its
       last shot; frames whose last shot takes an event stay within the
-      target (``top.dark_last_512``, 5,832 cycles).
-K4    At very low background the threshold of k Poisson standard deviations
-      falls below the response to one photon, so single ambient photons in
-      2,048-bin FIRST_PHOTON frames are reported and take the four echo
-      slots nearest in range. Ranges agree with the float model on 85.5 % of
-      detections against 99 % (case ``top.pulse_first_2048``; the 512-bin
-      and MULTI_EVENT cases pass). A floor on the threshold in photons or a
-      Poisson quantile instead of the Gaussian term is not built.
-K5    In the lane model, CODED ranges miss the float64 vertex by more than
-      1/16 bin on 3 of 146 detections (case ``lmodel.peak_coded``), because
-      the correlation chain reaches only 37 to 61 dB against float at
-      realistic counts (see K2).
-K6    No layout has been run. ``make synth`` maps the full design to
-      802,019 cells and 20.9 mm2 including 7.6 mm2 of SRAM macros, above the
-      size at which the flow routes in a session, and ``make pnr`` at reduced
-      size was not run. No timing figure exists for 80 MHz.
-K7    Coverage collection (90 % lines and branches, with the test plan's
-      cover points) is not set up, so CI runs no coverage check although
-      every unit runs at the top level. The formal proofs run in CI.
+      target (``top.dark_last_512``).
+K6    No layout has been run, and no gate-level simulation. ``make synth``
+      maps the full design (813,674 cells, 20.35 mm2 with the SRAM macros),
+      above the size at which the flow routes in a session, and ``make pnr``
+      at reduced size was not run. Before placement, ``make sta`` gives
+      3.672 ns of setup slack on register paths at the slow corner (ideal
+      clocks, no wires). Hold, recovery and removal are left to layout.
+K8    CODED ranges at the top level miss the 99 % target with templates of
+      equal chip heights: 93.5 % to 98.4 % of the float64 detections at SNR
+      10 or more are within 1/16 bin (``top.coded_2048``, ``coded_512`` and
+      four ``coded_auto`` cases of ``make test-top``), while a code with
+      chips of random height reaches 99.5 % (``top.coded_auto_1024_graded``)
+      and the lane model 150 of 150 (``lmodel.peak_coded``). Neighbouring
+      lags of the float64 correlation of equal chips tie exactly, the
+      fixed-point chain breaks the tie by rounding, and the moved maximum
+      changes which maxima survive the separation and which four are the
+      largest. Two attempts were made: the first four surviving maxima gave
+      82.4 % to 98.1 %, and the four largest give the figures above.
+K9    The feedback delays of 32 and 64 samples of the transforms are still
+      flops. At 36 and 42 bits a sample they hold 1,152 to 2,688 bits, below
+      the RAM wrapper's 4,096-bit macro limit, and a RAM stage would add two
+      cycles of latency each. Moving them needs a smaller macro rule in the
+      wrapper and is not done.
 ===== ======================================================================
+
+2 Limitations
+=============
+
+The following list gives weaknesses found by tests, probes or reasoning
+that are not failures of a stated target.
+
+- The FIRST_PHOTON sum bound is loose when every armed shot is used
+  (D_last = 0): it counts the whole 16 CFG_SHOTS ln D_first although the
+  channel ends in a clamp bin. With all 4,095 shots on bin 0 the bound is
+  about nine times the true sum, which costs about three forward halvings
+  on such a channel.
+- ``mdt_pil`` carries the 40-bit job information through its 16-cycle side
+  pipeline (about 1,000 flops per lane), although it is a per-job value.
+- The plan engine of the transforms compares 76-bit bounds (about 7,000
+  cells per transform pair). ``mdt_xsp`` reads a job's completed product
+  shift in the first cycle it is available, so a pipeline stage added
+  there breaks the hand-over.
+- ``reg_tpl_scan`` depends combinationally on PSEL and PENABLE, so an APB
+  input path reaches the scheduler's template start in the same cycle.
+- A TDC whose lone last-of-shot comes more than 1,024 cycles late on two
+  shots in a row gets the second one taken as owed for the following shot,
+  which then closes early. A last-of-shot in the fire cycle that is not
+  owed counts for the new shot in ``mdt_seq`` but leaves the shot open in
+  ``mdt_tdc``; the TDC contract excludes it.
+- With AUTO clear, a change of a CFG_SCALE_FWD bit of a stage that is
+  unused at the frame's N queues a template job that changes no result.
+- The frame reference model takes the accepted count from the events it
+  sends, so its scaling bounds are exact only in frames without FIFO drops.
+- Hold is not met with ideal clocks before placement (``make sta``: worst
+  -0.524 ns at the fast corner, at SRAM data-in pins); it is left to the
+  repair after clock-tree synthesis.

@@ -65,6 +65,48 @@ standard cells and 7.96 mm2 are SRAM macros. The two transforms
 (``mdt_ffw`` and ``mdt_fiv``) take 54 % of the standard-cell area. The
 script checks that the rows add up to the totals of the flow's report.
 
+2.1 After the transform and peak rework
+---------------------------------------
+
+The following table gives the area of commit d971beb, which holds the
+per-job transform plans, the leaner transform storage, the first rework of
+peak detection and the template buffers in one two-port macro, measured the
+same way. The later peak selection of the four largest echoes and the
+owed last-of-shot rule of the acquisition are not in this run.
+
+======== ========= ======= =============== ========== ====== ================
+Unit     Instances   Cells Cell area (um2) Flip-flops Macros Macro area (um2)
+======== ========= ======= =============== ========== ====== ================
+mdt_tdc          1  29,860         626,720      7,052      0                0
+mdt_hst          1  19,488         347,126      2,899     32        4,485,846
+mdt_seq          1     932          17,532        197      0                0
+mdt_sch          1  11,324         196,298      1,603      0                0
+mdt_pil          2  57,060         883,881      6,904      0                0
+mdt_fir          2  92,516       1,240,020      6,564      0                0
+mdt_ffw          2 235,277       3,460,934     25,254     16          997,347
+mdt_xsp          2  28,648         373,072      1,780      4          626,731
+mdt_fiv          2 238,852       3,524,664     25,240     16        1,232,277
+mdt_pk           2  86,162       1,565,273     15,554      0                0
+mdt_wr           1   7,870         197,881      2,243      4          385,067
+mdt_reg          1   5,682          99,594        837      1           88,482
+top glue         -       3             105          2      0                0
+total            - 813,674      12,533,100     96,129     73        7,815,749
+======== ========= ======= =============== ========== ====== ================
+
+The block is 20.35 mm2, of which 12.53 mm2 are standard cells. The
+template buffers moved from 8,100 flip-flops of ``mdt_reg`` into one
+512 x 16 two-port macro (0.62 mm2 less with the macro). The transforms lost 2,950
+flip-flops with the side-band out of the feedback memories but gained the
+plan engine (about 7,000 cells a pair), so their cell area is almost
+unchanged. The bound pipeline of ``mdt_pil`` added 0.25 mm2, and
+``mdt_pk`` is 4 % smaller.
+
+``make sta`` on this netlist gives 3.672 ns of setup slack on the worst
+register path at the slow corner (the statistics scan of the template
+macro into ``reg_scan_abs_s2``), 1.640 ns on the worst port path
+(``penable`` to ``pslverr``), no register path under 3 ns at either corner,
+and the same hold picture as in section 3.
+
 3 Timing before Placement
 =========================
 
