@@ -133,11 +133,11 @@ the pointer and the scan. The contents are undefined after reset.
 -----------------------
 
 The edge that commits LOAD_TPL starts a scan of the new committed half. It
-reads addresses 0 to 255 on consecutive cycles, forms |t| one cycle after
+reads addresses 0 to 255 on consecutive cycles, forms abs(t) one cycle after
 each word returns and accumulates
 
-* ``reg_tpl_tmax``, the largest |t| (16 bits, 32,768 for -32,768), and
-* ``reg_tpl_tsum``, the sum of |t| (24 bits, at most 256 x 32,768).
+* ``reg_tpl_tmax``, the largest abs(t) (16 bits, 32,768 for -32,768), and
+* ``reg_tpl_tsum``, the sum of abs(t) (24 bits, at most 256 x 32,768).
 
 Both are cleared at the start and are final when the scan ends, 258 cycles
 after the committing edge. The following table gives the signals of the
