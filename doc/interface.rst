@@ -57,7 +57,8 @@ pwdata      in    32      write data
 pstrb       in    4       byte strobes of a write
 pprot       in    3       ignored
 prdata      out   32      read data, valid in the access phase
-pready      out   1       high outside reset (no wait states), low in reset
+pready      out   1       low in reset and in the first cycle after it,
+                                  otherwise high (no wait states)
 pslverr     out   1       error response, valid with pready in the access phase
 =========== ===== ======= ====================================================
 
@@ -111,6 +112,17 @@ arrives, is ignored. After reset the histogram banks are swept to zero for
 1,024 cycles (STATUS.SWEEP). TDC events are ignored during the sweep, APB
 accesses are served, and a RUN command written during the sweep takes effect
 when the sweep ends.
+
+``pready`` comes from a flop behind the synchronized reset, so it is also low
+in the first cycle after the block leaves reset, and a transfer whose access
+phase falls in that cycle gets one wait state. An APB transfer in its access
+phase when reset is asserted waits with ``pready`` low and completes once
+``pready`` is high after reset, as a transfer of that cycle. ``pslverr`` and
+``irq`` are low in reset, and ``laser_dither`` and ``laser_shot_id`` are 0
+from reset to the first fire. A RUN written during the sweep is held, and
+STATUS.RUNNING rises when the sweep ends. ``m_axi_bready`` may be high with
+no burst outstanding, and a response that arrives then is accepted and
+ignored.
 
 4 TDC and Laser Contract
 ========================
