@@ -354,6 +354,7 @@ module tb_sch;
   int job_pos[NL];
 
   bit m_running;
+  longint m_stop_cycle;
   bit m_run_wait;
   int m_state[2];
   bit m_have_snap;
@@ -458,6 +459,7 @@ module tb_sch;
     end
     m_running = 0;
     m_run_wait = 0;
+    m_stop_cycle = -10;
     m_state[0] = MDT_BUF_FREE;
     m_state[1] = MDT_BUF_FREE;
     m_have_snap = 0;
@@ -783,7 +785,9 @@ module tb_sch;
     logic [MDT_SNAP_W-1:0] expect_slot;
     int n;
 
-    if (!m_running) fail("frame prepared while not running");
+    // A preparation in the cycle of a STOP still happens, and its snapshot
+    // shows one cycle later
+    if (!m_running && (cycle - m_stop_cycle > 1)) fail("frame prepared while not running");
     if (m_state[b] != MDT_BUF_FREE)
       fail($sformatf("frame prepared on buffer %0d in state %0d", b, m_state[b]));
     if (!(m_state[1-b] == MDT_BUF_FREE || m_state[1-b] == MDT_BUF_READY || m_state[1-b] == MDT_BUF_PROC))
@@ -1071,8 +1075,9 @@ module tb_sch;
 
       // Run control
       if (reg_stop) begin
-        m_running  = 0;
-        m_run_wait = 0;
+        m_running    = 0;
+        m_run_wait   = 0;
+        m_stop_cycle = cycle;
       end else if (reg_run && !m_running) begin
         if (hst_sweep_busy) m_run_wait = 1;
         else m_running = 1;
