@@ -167,6 +167,8 @@ def main():
     parser.add_argument("--file-list", required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known-misses", default="",
+                        help="cover points not hit yet, each with its known issue")
     parser.add_argument("--merged", required=True)
     parser.add_argument("--missed", action="store_true", help="list missed lines and branches")
     args = parser.parse_args()
@@ -197,6 +199,12 @@ def main():
     listed = OrderedDict()
     for number, (name, description) in read_table(args.points, 2):
         listed[name] = description
+    known_misses = OrderedDict()
+    if args.known_misses:
+        for number, (name, reason) in read_table(args.known_misses, 2):
+            if name not in listed:
+                fail("%s:%d: %s is not a listed cover point" % (args.known_misses, number, name))
+            known_misses[name] = reason
 
     merged_count = merge(args.dat_dir, tests, set(args.known.split()), args.merged)
     if not merged_count:
@@ -317,8 +325,12 @@ def main():
             fail("cover point %s missing from %s" % (name, args.merged))
         else:
             print("  %-44s %8d  %s" % (name, found[name], description))
-            if found[name] == 0:
+            if found[name] == 0 and name in known_misses:
+                print("KNOWN-MISS cover point %s: %s" % (name, known_misses[name]))
+            elif found[name] == 0:
                 fail("cover point %s never hit" % name)
+            elif name in known_misses:
+                print("HIT cover point %s, listed as a known miss" % name)
     for name in found:
         if name not in listed:
             fail("cover point %s is not listed in %s" % (name, args.points))

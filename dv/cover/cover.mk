@@ -15,6 +15,7 @@ endif
 COV_REPORT = python3 scripts/coverage_report.py --dat-dir $(COVERAGE_DIR) \
              --tests "$(TESTS)" --known "$(KNOWN_FAILURES)" --file-list $(TOP_F) \
              --points dv/cover/cover_points.txt --exclusions dv/cover/exclusions.txt \
+             --known-misses dv/cover/known_misses.txt \
              --merged $(COVERAGE_DIR)/merged.dat --missed
 
 .PHONY: coverage coverage-report
