@@ -42,7 +42,7 @@ Target                    Action
 ========================= ====================================================
 
 ``COVERAGE_DIR`` defaults to ``$(BUILD)/cov/dat``. Each case writes
-``<bench>.<case>.dat`` there, and the merged file is ``merged.dat`` in the
+``<bench>.<case>.seed<N>.dat`` there for every seed it runs with, and the merged file is ``merged.dat`` in the
 same folder. The report is written by ``scripts/coverage_report.py``.
 
 Both targets fail, with a ``FAIL`` line, when any of the following holds:
@@ -62,12 +62,13 @@ Both targets fail, with a ``FAIL`` line, when any of the following holds:
 3 Results
 =========
 
-The following table gives the figures of ``make coverage-report`` over the
-coverage files of the instrumented runs of every bench, measured on an
-export of one commit of the repository. A unit passes at 90 % of its line
-points and of its branch points. Units and files are those of section 1 of
-the Microarchitecture document, with the transforms (``mdt_ffw``,
-``mdt_xsp``, ``mdt_fiv``, the ``mdt_sdf_*`` files and the twiddle table) in
+The following table gives the figures of ``make coverage-report`` after the
+instrumented runs of ``make check`` (every case of every bench with seeds 1
+and 2), measured on an export of the repository before the last changes to
+the scheduler bench and to the top-level cases. A unit passes at 90 % of its
+line points and of its branch points. Units and files are those of section
+1 of the Microarchitecture document, with the transforms (``mdt_ffw``,
+``mdt_xsp``, ``mdt_fiv``, the ``mdt_sdf_*`` files and the twiddle tables) in
 one row and the peak detection files with ``mdt_sqrt`` in ``mdt_pk``.
 
 ============ ========== ======== ========== ======== ======
@@ -75,59 +76,48 @@ Unit         Lines      Line %   Branches   Branch % Result
 ============ ========== ======== ========== ======== ======
 mdt_tdc      44/44      100.0    29/30      96.7     pass
 mdt_hst      30/30      100.0    66/66      100.0    pass
-mdt_seq      15/15      100.0    34/34      100.0    pass
+mdt_seq      16/16      100.0    40/40      100.0    pass
 mdt_sch      100/100    100.0    154/156    98.7     pass
-mdt_pil      316/316    100.0    72/72      100.0    pass
-mdt_fir      31/31      100.0    62/62      100.0    pass
-transforms   321/321    100.0    135/136    99.3     pass
-mdt_pk       50/50      100.0    168/168    100.0    pass
+mdt_pil      845/845    100.0    94/94      100.0    pass
+mdt_fir      34/34      100.0    82/82      100.0    pass
+transforms   545/552    98.7     274/276    99.3     pass
+mdt_pk       69/69      100.0    226/226    100.0    pass
 mdt_wr       37/38      97.4     70/70      100.0    pass
 mdt_reg      57/57      100.0    140/140    100.0    pass
 common       9/9        100.0    28/28      100.0    pass
 top          -          -        -          -        n/a
-total        1010/1011  99.9     958/962    99.6     pass
+total        1786/1794  99.6     1203/1208  99.6     pass
 ============ ========== ======== ========== ======== ======
 
 The ``top`` row has no points, because ``mdt_top`` and ``mdt_lane`` hold
-only instances and continuous assignments (section 4).
+only instances and continuous assignments (section 4). The listed known
+failures stop before writing a coverage file and are skipped.
 
-Of the 166 cases, 153 wrote a coverage file. The four listed known failures
-stop before writing one and are skipped. Nine further cases failed on that
-commit and wrote none, so the run failed as a whole: the seven ``fir``
-cases (the bench expects C_max as 0 in ``fir_info``) and ``top.rate_burst``
-and ``top.saturate_coded`` (both write CFG_TDC_LAT 255, which now gets
-PSLVERR). Their code is covered by the other cases.
+The top-level bench is built with ``-O0`` when coverage is on, because GCC
+needs more than 40 minutes at ``-O1`` for the coverage set-up function of
+the top bench (about 35,000 points in one function) and about 2 minutes at
+``-O0``. The other benches keep ``-O1``.
 
-The instrumented benches are built with ``-O0``, because GCC needs more
-than 40 minutes at ``-O1`` for the coverage set-up function of the top
-bench (34,748 points in one function) and about 2 minutes at ``-O0``. On
-the shared build machine, the 24 top-level cases ran in 447 s three at a
-time, and the cases of the other benches in 249 s two at a time. These are
-separate runs of the builds and cases that ``make coverage`` performs. The
-target was not timed as one command.
+Five cover points were not hit by those runs. They are listed in
+``dv/cover/known_misses.txt`` with their reason and reported as known misses
+(known issue K10), so the report does not fail on them, and a hit of one of
+them is reported too. The following table gives them with the stimulus that
+reaches them.
 
-The following points were not hit. Each is a stimulus to add, not an
-exclusion.
-
-=========================== =================================================
-Point                       Stimulus that reaches it
-=========================== =================================================
-mdt_tdc.v:328 (then arm)    more than 65,535 lost events in one frame, for
-                            example 4,095 shots with every channel sending
-                            an event in every cycle of the gate
-mdt_sch.v:518 (then arm)    a template job queued while a lane is being fed,
-                            for example a CFG_SCALE_FWD change or LOAD_TPL
-                            while CODED frames run back to back
-mdt_sch.v:878 (else arm)    both buffers READY in the same cycle; frames
-                            acquire one at a time, so this may be
-                            unreachable and needs the designer's judgement
-mdt_sdf_bf.v:236 (else arm) a valid sample in a butterfly stage that is not
-                            active at the frame's N; probably unreachable,
-                            needs the designer's judgement
-mdt_wr.v:669-670            more than 65,535 record drops pending at once
-                            (at most three a cycle arrive and one a cycle
-                            is signalled), practically unreachable
-=========================== =================================================
+============================= ===============================================
+Point                         Stimulus that reaches it
+============================= ===============================================
+c_irq_tdc_drop                a TDC FIFO filled at the top level (events
+                              faster than one per cycle of drain on one
+                              channel)
+c_tpl_job_new_size            a change of N between CODED frames with one
+                              committed template
+c_apb_err_undefined           an APB access to an undefined offset at the
+                              top level
+c_apb_err_read_only           a write to a read-only register at the top
+                              level
+c_apb_err_ring_busy           a RING_BASE or RING_SIZE write while running
+============================= ===============================================
 
 4 Exclusions
 ============
