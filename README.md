@@ -32,16 +32,22 @@ filter or a coded template, reports up to four echoes per channel and writes
   and clamp handling and a median background.
 - 16-tap matched filter (PULSE) or radix-2^2 SDF forward and inverse
   transforms of 256 to 2,048 points with a conjugate template product (CODED).
-- Peak detection with a segment-wise threshold, separation, up to four echoes
-  in range order, parabolic interpolation to 1/256 bin, SNR and flags.
-- APB4 register file with shadowed settings, two template buffers, statistics
-  and one level interrupt; AXI4 64-bit write master with up to eight bursts
-  outstanding.
+  Every channel and template gets its own halving plan from bounds known
+  before its first sample, so full-scale and low-count histograms keep their
+  precision; the template is normalized and the inverse carries three
+  fraction bits.
+- Peak detection with a segment-wise threshold, a detection floor in photons,
+  separation, the four largest echoes in range order, parabolic interpolation
+  to 1/256 bin, SNR, the channel's gain exponent and flags.
+- APB4 register file with shadowed settings, two template buffers in one
+  two-port RAM, statistics and one level interrupt; AXI4 64-bit write master
+  with up to eight bursts outstanding.
 
 ## Documents
 
 The datasheet is in `doc/`: the interface specification (ports, contracts,
-register map, records, ring and interrupts), the microarchitecture, one
+register map, records, ring and interrupts), the microarchitecture, the
+synthesis and timing report, the coverage report, one
 datasheet per unit group in `doc/units/`, the design review table and the
 known issues.
 
@@ -52,19 +58,24 @@ for the flow targets, the OpenROAD flow with the IHP SG13G2 platform. NumPy
 and SciPy are used by the float models.
 
 Test command: `make check`, which runs `make lint`, `make elab`, the three
-proofs of `make formal`, `make test` and `make mutants` and ends with a line
-`N passed, N failed`. `.ci/run`
-installs the Python packages and calls it.
+proofs of `make formal`, the self-check of the bit-exact transforms model,
+every test case with two seeds of the random initial state and with line and
+cover-point coverage, `make coverage-report` and `make mutants`, and ends
+with a line `N passed, N failed`. `.ci/run` installs the Python packages and
+calls it.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the simulation build, slang on the synthesis build with the SRAM macro views |
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every unit and top-level case; `make test-<bench>` runs one bench |
+| `make test` | every unit and top-level case; `make test-<bench>` runs one bench; `SEEDS="1 2"` runs each case with several seeds |
+| `make coverage` | every case built with Verilator line and user coverage, merged and reported per unit; fails below 90 % of lines or branches or on a cover point not hit |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt` |
 | `make formal` | SymbiYosys proofs of the increment merge and of buffer ownership |
-| `make sdf-sqnr` | correlation SQNR per transform size |
-| `make synth`, `make pnr` | the OpenROAD flow from `syn/config.mk` (outside CI) |
+| `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
+| `make top-latency` | latency of every frame of the latency cases |
+| `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit, and OpenSTA at the slow and fast corners before placement (outside CI) |
+| `make pnr` | the OpenROAD flow to layout (outside CI, not run) |
 
 ## Measured results
 
@@ -73,13 +84,15 @@ listed in the known-issues document.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, 2,048 bins, last event to frame-record response | 21,500 cycles | 21,173 cycles worst (dark last shot), 20,775 (late foreign photon) | `make top-latency` |
-| Latency, 512 bins | 6,000 cycles | 5,832 cycles worst (dark last shot); 7,211 with three dark shots at the end of the frame | `make top-latency` |
-| Correlation SQNR, full-scale random histograms | 55 dB at every size | 67.2, 58.7, 68.0 and 54.8 dB at 256, 512, 1,024 and 2,048 points | `make sdf-sqnr` |
-| Pile-up output against float64 | 2 LSB | 1.03 LSB worst over 355,971 bins | `make test-pil` (case `pil.sweep`) |
-| Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none, worst FIFO occupancy 2 of 16 | `make test-hst`, `make run-top.rate_burst` |
-| Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | 384 of 384 in the peak unit bench; top-level PULSE MULTI_EVENT and 512-bin FIRST_PHOTON frames pass; 85.5 % in 2,048-bin FIRST_PHOTON frames | `make test-pk`, `make test-top` |
-| Synthesis, IHP SG13G2 | | 802,019 cells, 20.9 mm2 with 7.6 mm2 of SRAM macros; not timed | `make synth` |
+| Latency, 2,048 bins, last event to frame-record response | 21,500 cycles | 21,197 cycles worst (dark last shot), 20,799 (late foreign photon) | `make top-latency` |
+| Latency, 512 bins | 6,000 cycles | 5,837 cycles worst (dark last shot); 7,211 with three dark shots at the end of the frame (known issue K3) | `make top-latency` |
+| Correlation SQNR, full-scale random histograms, 256-chip random binary template | 55 dB at every size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms | `make sdf-sqnr` |
+| Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON | `make sdf-sqnr` |
+| Pile-up output against float64 | 2 LSB | 1.03 LSB worst over 354,736 bins | `make test-pil` (case `pil.sweep`) |
+| Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none | `make test-hst`, `make run-top.rate_burst` |
+| Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with codes of equal chips (known issue K8), 99.5 % with chips of random height | `make test-top`, `make test-pk`, `make test-lmodel` |
+| Synthesis, IHP SG13G2 | | 813,674 cells, 20.35 mm2 with 7.82 mm2 of SRAM macros (before the last peak change) | `make synth`, `make synth-report` |
+| Setup slack of register paths before placement, 80 MHz | 3 ns | 3.672 ns slow corner, 9.008 ns fast corner; worst port path 1.640 ns (penable to pslverr) | `make sta` |
 
 Known issues, including missed targets, are listed in the known-issues
 document in `doc/`.
