@@ -51,5 +51,6 @@ export MDT_REPAIR_BUFFER_PERCENT = 50
 export PRE_CTS_TCL           = $(MDT_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(MDT_ROOT)/syn/pnr/repair.tcl
 export POST_FINAL_REPORT_TCL = $(MDT_ROOT)/syn/pnr/corners.tcl
+export FASTROUTE_TCL         = $(MDT_ROOT)/syn/pnr/fastroute.tcl
 
 endif
