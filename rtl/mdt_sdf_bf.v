@@ -21,6 +21,7 @@ module mdt_sdf_bf (
   `include "mdt_defs.vh"
 
   parameter STAGE = 0;
+  parameter STAGES = MDT_STAGES;
   parameter INVERSE = 0;
   parameter SW = MDT_SB_W;
   parameter TAG_W = 3;
@@ -31,7 +32,7 @@ module mdt_sdf_bf (
   localparam TAGS = 1 << TAG_W;
   localparam XW = 2 * DW;
   localparam KW = XW + SW;
-  localparam POS_W = MDT_STAGES;
+  localparam POS_W = STAGES;
   localparam CNT_W = STAGE + 2;
   localparam WORDS = (DELAY >= 2) ? DELAY / 2 : 1;
   localparam WORD_AW = (WORDS > 1) ? $clog2(WORDS) : 1;
@@ -285,8 +286,11 @@ module mdt_sdf_bf (
       // ----------------------------------------------------------------------
       // Feedback shift register
       // ----------------------------------------------------------------------
+      // The memory is not reset. Its tail is only used once the stage is
+      // primed, so before that zero is fed in to keep unknowns out of the
+      // kept sample of a gate netlist.
       reg [XW-1:0] fb_mem[0:DELAY-1];
-      wire [XW-1:0] fb_tail = fb_mem[DELAY-1];
+      wire [XW-1:0] fb_tail = primed ? fb_mem[DELAY-1] : {XW{1'b0}};
       wire [2*XW:0] fb_result = butterfly(
           fb_tail, in_word[XW-1:0], ctl_compute, ctl_rotate, ctl_scale
       );
@@ -347,6 +351,7 @@ module mdt_sdf_bf (
       reg s2_active, s2_emit, s2_compute, s2_rotate, s2_scale, s2_half;
       reg s1_out_cur, s1_out_first, s1_out_last;
       reg s2_out_cur, s2_out_first, s2_out_last;
+      reg s1_primed, s2_primed;
       reg [WORD_AW-1:0] s1_addr, s2_addr;
       reg rd_back;
       reg [2*XW-1:0] rd_word_q;
@@ -381,6 +386,7 @@ module mdt_sdf_bf (
         s1_out_cur   <= tag_out_cur;
         s1_out_first <= tag_out_first;
         s1_out_last  <= tag_out_last;
+        s1_primed    <= primed;
         s2_word      <= s1_word;
         s2_cfg       <= s1_cfg;
         s2_active    <= s1_active;
@@ -393,10 +399,13 @@ module mdt_sdf_bf (
         s2_out_cur   <= s1_out_cur;
         s2_out_first <= s1_out_first;
         s2_out_last  <= s1_out_last;
+        s2_primed    <= s1_primed;
         if (rd_back) rd_word_q <= ram_rdata;
       end
 
-      wire [XW-1:0] s2_kept = s2_half ? rd_word_q[2*XW-1:XW] : rd_word_q[XW-1:0];
+      // RAM words of a stage that is not yet primed were never written
+      wire [XW-1:0] s2_read = s2_half ? rd_word_q[2*XW-1:XW] : rd_word_q[XW-1:0];
+      wire [XW-1:0] s2_kept = s2_primed ? s2_read : {XW{1'b0}};
       wire [2*XW:0] s2_result = butterfly(
           s2_kept, s2_word[XW-1:0], s2_compute, s2_rotate, s2_scale
       );

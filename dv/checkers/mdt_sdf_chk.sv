@@ -2,13 +2,20 @@
 // mdt_sdf_chk.sv : RAM access and output invariants of the transforms
 // ============================================================================
 
-module mdt_sdf_bf_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic rd_req,
-    input logic wr_now,
-    input logic wr_pend_q,
-    input logic wr_ready
+module mdt_sdf_bf_chk #(
+    parameter int STAGES = 11
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rd_req,
+    input logic       wr_now,
+    input logic       wr_pend_q,
+    input logic       wr_ready,
+    input logic       step,
+    input logic       compute,
+    input logic       primed,
+    input logic       load,
+    input logic [3:0] frame_log
 );
 
   // one access a cycle on the single-port feedback RAM
@@ -18,6 +25,14 @@ module mdt_sdf_bf_chk (
   // a held write never meets a second one
   a_no_double_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_pend_q && wr_ready));
+
+  // the kept sample is zeroed before priming, so no butterfly may use it then
+  a_compute_primed :
+  assert property (@(posedge clk) disable iff (!rst_n) step && compute |-> primed);
+
+  // the register block refuses a frame size above MAX_BINS
+  a_size_built :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> frame_log <= STAGES);
 
 endmodule
 
@@ -90,13 +105,20 @@ module mdt_sdf_plan_chk (
 
 endmodule
 
-bind mdt_sdf_bf mdt_sdf_bf_chk u_chk (
+bind mdt_sdf_bf mdt_sdf_bf_chk #(
+    .STAGES(STAGES)
+) u_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .rd_req   (fb_rd_req),
     .wr_now   (fb_wr_now),
     .wr_pend_q(fb_wr_held),
-    .wr_ready (fb_wr_ready)
+    .wr_ready (fb_wr_ready),
+    .step     (step),
+    .compute  (ctl_compute),
+    .primed   (primed),
+    .load     (load),
+    .frame_log(cur_log)
 );
 
 bind mdt_sdf_tw mdt_sdf_tw_chk u_chk (
