@@ -349,8 +349,8 @@ RING_HEAD and checks every record against what was offered.
 Case            What is checked
 =============== =============================================================
 basic           two lanes, no stalls, no drop
-both_lanes      back-to-back bursts on both lanes, stalls and response delays,
-                no drop
+both_lanes      bursts on both lanes in the same cycle, paced to one record a
+                cycle on average, stalls and response delays, no drop
 wrap4k          a 21-slot ring across a 4 KB boundary, then a 300-slot ring
                 starting 16 bytes below one
 ring_full       tail held at 0, exactly 15 records written and the rest
@@ -363,7 +363,16 @@ reset_mid       reset in mid-traffic, nothing issued in reset, a stale
 random          six phases with random ring, stalls, errors and traffic
 =============== =============================================================
 
-The writer bench offers frame records as close as one cycle apart to
+The cases that require no drop (basic, both_lanes, outstanding, axi_err and
+reset_mid after its reset) offer paced traffic, which the writer takes
+without loss. A lane starts a channel of 1 to 4 records no sooner than two
+cycles per record of its previous channel, so the two lanes offer one record
+a cycle on average and 8 in one burst, and frame records come 256 cycles
+apart, one channel job at N = 256 as from mdt_sch. Two lanes that both offer
+a record every cycle overflow a lane queue within a few cycles, and the other
+cases rely on that to exercise arrival drops.
+
+In the other cases the writer bench offers frame records as close as one cycle apart to
 exercise the drop behind a held frame record (two in each of several
 phases), so it is built with ``MDT_WR_FRAMES_UNSPACED`` and runs without
 ``a_frame_kept``. The top-level bench runs it. Built without that define,

@@ -9,6 +9,7 @@ module tb_wr;
   localparam int NL = 2;
   localparam int AXI_ID_W = 4;
   localparam int REC_FIFO_MIN = 65;
+  localparam int FRAME_APART = 256;
 
   // --------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -130,6 +131,7 @@ module tb_wr;
   int frame_chans = 4;
   int chan_gap = 10;
   int frame_gap = 0;
+  bit lane_paced = 1'b0;
 
   // --------------------------------------------------------------------------
   // Scoreboard state
@@ -149,6 +151,7 @@ module tb_wr;
   int lane_seq[NL];
   int unsigned out_ids[$];
   int presented = 0;
+  int both_offered = 0;
   int n_drop_pulse = 0;
   int n_frame_held_drop = 0;
   int n_frame_done = 0;
@@ -216,6 +219,7 @@ module tb_wr;
     logic [127:0] r;
     @(negedge clk);
     pk_rec_valid = lanes;
+    both_offered += int'(&lanes);
     for (int l = 0; l < NL; l++) begin
       if (lanes[l]) begin
         r = make_rec(1'b0);
@@ -241,6 +245,18 @@ module tb_wr;
     sch_wr_frame_valid = 1'b0;
   endtask
 
+  // Paced traffic stays inside what the writer takes without loss. A lane
+  // starts a channel no sooner than two cycles per record of its previous
+  // channel, so both lanes offer one record a cycle on average and 8 in one
+  // burst, and frame records come one channel job apart (N = 256) as from
+  // mdt_sch. Cases that expect no drop run paced.
+  int unsigned lane_free[NL] = '{default: 0};
+  int unsigned frame_free = 0;
+
+  function automatic bit lane_ready(input int lane);
+    return !lane_paced || cycle >= lane_free[lane];
+  endfunction
+
   // One frame: each lane offers up to frame_chans channels, a channel being
   // a burst of 1 to 4 records, then the frame record
   task automatic run_frame();
@@ -256,9 +272,10 @@ module tb_wr;
     while (chans.sum() + burst.sum() > 0) begin
       lanes = '0;
       for (int l = 0; l < NL; l++) begin
-        if (burst[l] == 0 && chans[l] > 0 && gap[l] == 0) begin
+        if (burst[l] == 0 && chans[l] > 0 && gap[l] == 0 && lane_ready(l)) begin
           burst[l] = $urandom_range(1, 4);
           chans[l]--;
+          lane_free[l] = cycle + 2 * burst[l];
         end
         if (burst[l] > 0) begin
           if ($urandom_range(0, 99) < rate_pct) begin
@@ -274,6 +291,8 @@ module tb_wr;
       else @(negedge clk);
     end
     repeat ($urandom_range(0, 3)) @(negedge clk);
+    while (lane_paced && cycle < frame_free) @(negedge clk);
+    frame_free = cycle + FRAME_APART;
     offer(($urandom_range(0, 9) == 0) ? NL'($urandom) : '0, 1'b1);
     repeat ($urandom_range(0, frame_gap)) @(negedge clk);
   endtask
@@ -530,6 +549,7 @@ module tb_wr;
   // Test cases
   // --------------------------------------------------------------------------
   task automatic t_basic();
+    lane_paced = 1'b1;
     set_ring(32'h8000_0000, 64);
     for (int f = 0; f < 20; f++) run_frame();
     drain();
@@ -537,6 +557,7 @@ module tb_wr;
   endtask
 
   task automatic t_both_lanes();
+    lane_paced = 1'b1;
     set_ring(32'h0010_0000, 4096);
     aw_ready_pct = 60;
     w_ready_pct = 60;
@@ -547,6 +568,7 @@ module tb_wr;
     for (int f = 0; f < 40; f++) run_frame();
     drain();
     check_final(1'b1);
+    if (both_offered == 0) fail("the lanes never offered in the same cycle");
   endtask
 
   task automatic t_wrap4k();
@@ -600,6 +622,7 @@ module tb_wr;
   endtask
 
   task automatic t_outstanding();
+    lane_paced = 1'b1;
     set_ring(32'h0300_0000, 4096);
     b_hold = 1'b1;
     rate_pct = 50;
@@ -617,6 +640,7 @@ module tb_wr;
   endtask
 
   task automatic t_axi_err();
+    lane_paced = 1'b1;
     set_ring(32'h0400_0000, 100);
     err_pct = 30;
     frame_gap = 60;
@@ -658,6 +682,7 @@ module tb_wr;
     repeat (4) @(negedge clk);
     if (wr_ring_head != 0 || n_axi_err != 0 || n_frame_done != 0) fail("stale response was taken");
     set_ring(32'h0600_0000, 50);
+    lane_paced = 1'b1;
     aw_ready_pct = 100;
     w_ready_pct = 100;
     b_delay_max = 2;
