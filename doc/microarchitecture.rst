@@ -246,6 +246,8 @@ peak of the stored template spectrum, which is known only when the template
 spectrum has left ``mdt_ffw``. ``ffw_plan`` and ``xsp_plan`` carry a data
 job's inverse halving mask (bits 10:0) and product shift (bits 16:11) to
 ``mdt_xsp`` and ``mdt_fiv`` with the job's samples.
+In a build with ``MAX_BINS`` below 2,048 the transforms have
+log2(MAX_BINS) stages, and the mask bits from log2(MAX_BINS) up are zero.
 
 .. code-block:: verilog
 

@@ -25,12 +25,12 @@ module mdt_ffw (
 
   localparam DW = MDT_DATA_W;
   localparam SW = MDT_SB_W;
-  localparam NW = MDT_STAGES;
+  localparam NW = $clog2(MAX_BINS);
   localparam TAG_W = 3;
   localparam TAGS = 1 << TAG_W;
   localparam CSW = SW + TAG_W;
   localparam SHIFT_W = 6;
-  localparam PLAN_W = NW + SHIFT_W;
+  localparam PLAN_W = MDT_STAGES + SHIFT_W;
   localparam SH_W = MDT_XS_TSHIFT_W;
   localparam WIDE_W = DW + (1 << SH_W) - 1;
   localparam [SH_W-1:0] AUTO_OFF_TSHIFT = 2;
@@ -122,7 +122,9 @@ module mdt_ffw (
   wire [TAG_W-1:0] out_tag;
   reg [PEAK_W-1:0] peak_q;
 
-  mdt_sdf_plan u_plan (
+  mdt_sdf_plan #(
+      .STAGES(NW)
+  ) u_plan (
       .clk            (clk),
       .rst_n          (rst_n),
       .plan_start     (start),
@@ -132,8 +134,8 @@ module mdt_ffw (
       .plan_auto      (snap_auto),
       .plan_size      (snap_sel[MDT_CFG_SIZE_LSB+:MDT_SIZE_W]),
       .plan_scale     (fir_scale),
-      .plan_fwd_cfg   (snap_sel[MDT_CFG_SFWD_LSB+:MDT_SCALE_W]),
-      .plan_inv_cfg   (snap_sel[MDT_CFG_SINV_LSB+:MDT_SCALE_W]),
+      .plan_fwd_cfg   (snap_sel[MDT_CFG_SFWD_LSB+:NW]),
+      .plan_inv_cfg   (snap_sel[MDT_CFG_SINV_LSB+:NW]),
       .plan_xshift_cfg(snap_sel[MDT_CFG_XSHIFT_LSB+:MDT_XSHIFT_W]),
       .plan_fin_start (fin_start),
       .plan_fin_tag   (out_tag),
@@ -204,7 +206,8 @@ module mdt_ffw (
   mdt_sdf_core #(
       .INVERSE(0),
       .SW     (CSW),
-      .TAG_W  (TAG_W)
+      .TAG_W  (TAG_W),
+      .STAGES (NW)
   ) u_core (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -247,6 +250,14 @@ module mdt_ffw (
   assign fin_start = ffw_valid & out_first & late_tab[out_tag];
 
   assign ffw_sb = out_sb[SW-1:0];
-  assign ffw_plan = {shift_tab[out_tag], inv_tab[out_tag]};
+
+  // The plan word keeps the lane width; masks of absent stages read zero
+  generate
+    if (NW < MDT_STAGES) begin : g_plan_pad
+      assign ffw_plan = {shift_tab[out_tag], {(MDT_STAGES - NW) {1'b0}}, inv_tab[out_tag]};
+    end else begin : g_plan_full
+      assign ffw_plan = {shift_tab[out_tag], inv_tab[out_tag]};
+    end
+  endgenerate
 
 endmodule

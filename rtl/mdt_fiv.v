@@ -24,12 +24,12 @@ module mdt_fiv (
   localparam IW = MDT_IDATA_W;
   localparam FW = MDT_IFRAC_W;
   localparam SW = MDT_SB_W;
-  localparam NW = MDT_STAGES;
+  localparam NW = $clog2(MAX_BINS);
   localparam TAG_W = 3;
   localparam TAGS = 1 << TAG_W;
   localparam CSW = SW + TAG_W;
   localparam SHIFT_W = 6;
-  localparam PLAN_W = NW + SHIFT_W;
+  localparam PLAN_W = MDT_STAGES + SHIFT_W;
 
   input wire clk;
   input wire rst_n;
@@ -47,7 +47,13 @@ module mdt_fiv (
   // Job tag and plan table
   // --------------------------------------------------------------------------
   // the product shift of the plan word was used by mdt_xsp
-  wire [SHIFT_W-1:0] unused_shift = xsp_plan[PLAN_W-1:NW];
+  wire [SHIFT_W-1:0] unused_shift = xsp_plan[PLAN_W-1:MDT_STAGES];
+  generate
+    if (NW < MDT_STAGES) begin : g_plan_pad
+      wire [MDT_STAGES-NW-1:0] unused_pad = xsp_plan[MDT_STAGES-1:NW];
+    end
+  endgenerate
+
   wire start = xsp_valid & xsp_sb[MDT_SB_FIRST];
 
   reg [TAG_W-1:0] tag_q;
@@ -86,7 +92,8 @@ module mdt_fiv (
       .INVERSE(1),
       .DW     (IW),
       .SW     (CSW),
-      .TAG_W  (TAG_W)
+      .TAG_W  (TAG_W),
+      .STAGES (NW)
   ) u_core (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -1,5 +1,5 @@
 // ============================================================================
-// mdt_sdf_core.v : eleven SDF stages and five twiddle slots
+// mdt_sdf_core.v : chain of SDF stages and twiddle slots
 // ============================================================================
 
 module mdt_sdf_core (
@@ -22,18 +22,19 @@ module mdt_sdf_core (
   parameter INVERSE = 0;
   parameter SW = MDT_SB_W;
   parameter TAG_W = 3;
+  parameter STAGES = MDT_STAGES;
 
   parameter DW = MDT_DATA_W;
   localparam TAGS = 1 << TAG_W;
   localparam CFG_W = 3;
-  localparam SLOTS = 5;
-  localparam FIRST_STAGE = INVERSE ? 0 : MDT_STAGES - 1;
-  localparam LAST_STAGE = INVERSE ? MDT_STAGES - 1 : 0;
+  localparam SLOTS = (STAGES - 1) / 2;
+  localparam FIRST_STAGE = INVERSE ? 0 : STAGES - 1;
+  localparam LAST_STAGE = INVERSE ? STAGES - 1 : 0;
 
   input wire clk;
   input wire rst_n;
   input wire [2*MDT_SNAP_W-1:0] sch_snap;
-  input wire [TAGS*MDT_STAGES-1:0] core_plan_mask;
+  input wire [TAGS*STAGES-1:0] core_plan_mask;
   input wire core_in_valid;
   input wire [DW-1:0] core_in_re;
   input wire [DW-1:0] core_in_im;
@@ -46,15 +47,15 @@ module mdt_sdf_core (
   // --------------------------------------------------------------------------
   // Stage inputs and outputs
   // --------------------------------------------------------------------------
-  wire             st_in_valid [0:MDT_STAGES-1];
-  wire [   DW-1:0] st_in_re    [0:MDT_STAGES-1];
-  wire [   DW-1:0] st_in_im    [0:MDT_STAGES-1];
-  wire [   SW-1:0] st_in_sb    [0:MDT_STAGES-1];
-  wire             st_out_valid[0:MDT_STAGES-1];
-  wire [   DW-1:0] st_out_re   [0:MDT_STAGES-1];
-  wire [   DW-1:0] st_out_im   [0:MDT_STAGES-1];
-  wire [   SW-1:0] st_out_sb   [0:MDT_STAGES-1];
-  wire [CFG_W-1:0] st_out_cfg  [0:MDT_STAGES-1];
+  wire             st_in_valid [0:STAGES-1];
+  wire [   DW-1:0] st_in_re    [0:STAGES-1];
+  wire [   DW-1:0] st_in_im    [0:STAGES-1];
+  wire [   SW-1:0] st_in_sb    [0:STAGES-1];
+  wire             st_out_valid[0:STAGES-1];
+  wire [   DW-1:0] st_out_re   [0:STAGES-1];
+  wire [   DW-1:0] st_out_im   [0:STAGES-1];
+  wire [   SW-1:0] st_out_sb   [0:STAGES-1];
+  wire [CFG_W-1:0] st_out_cfg  [0:STAGES-1];
 
   assign st_in_valid[FIRST_STAGE] = core_in_valid;
   assign st_in_re[FIRST_STAGE] = core_in_re;
@@ -63,16 +64,17 @@ module mdt_sdf_core (
 
   genvar k, j, t;
   generate
-    for (k = 0; k < MDT_STAGES; k = k + 1) begin : g_stage
+    for (k = 0; k < STAGES; k = k + 1) begin : g_stage
 
       // bit k of every plan entry
       wire [TAGS-1:0] scale_tab;
       for (t = 0; t < TAGS; t = t + 1) begin : g_tag
-        assign scale_tab[t] = core_plan_mask[t*MDT_STAGES+k];
+        assign scale_tab[t] = core_plan_mask[t*STAGES+k];
       end
 
       mdt_sdf_bf #(
           .STAGE  (k),
+          .STAGES (STAGES),
           .INVERSE(INVERSE),
           .DW     (DW),
           .SW     (SW),
@@ -102,6 +104,7 @@ module mdt_sdf_core (
 
       mdt_sdf_tw #(
           .SLOT   (j),
+          .STAGES (STAGES),
           .INVERSE(INVERSE),
           .DW     (DW),
           .SW     (SW)
@@ -127,6 +130,19 @@ module mdt_sdf_core (
           .tw_dn_out_im   (st_in_im[DN_TO]),
           .tw_dn_out_sb   (st_in_sb[DN_TO])
       );
+    end
+
+    // An even stage count leaves the position behind the top stage, which
+    // never multiplies, without a slot
+    if (STAGES % 2 == 0) begin : g_top_wire
+      localparam TOP_FROM = INVERSE ? STAGES - 2 : STAGES - 1;
+      localparam TOP_TO = INVERSE ? STAGES - 1 : STAGES - 2;
+
+      assign st_in_valid[TOP_TO] = st_out_valid[TOP_FROM];
+      assign st_in_re[TOP_TO] = st_out_re[TOP_FROM];
+      assign st_in_im[TOP_TO] = st_out_im[TOP_FROM];
+      assign st_in_sb[TOP_TO] = st_out_sb[TOP_FROM];
+      wire [CFG_W-1:0] unused_top_cfg = st_out_cfg[TOP_FROM];
     end
   endgenerate
 

@@ -38,7 +38,9 @@ module mdt_sdf_plan (
 
   `include "mdt_defs.vh"
 
-  localparam NW = MDT_STAGES;
+  parameter STAGES = MDT_STAGES;
+
+  localparam NW = STAGES;
   localparam TAG_W = 3;
   localparam EXP_W = 6;
   localparam SHIFT_W = 6;

@@ -28,20 +28,21 @@ module mdt_sdf_tw (
   `include "mdt_defs.vh"
 
   parameter SLOT = 0;
+  parameter STAGES = MDT_STAGES;
   parameter INVERSE = 0;
   parameter SW = MDT_SB_W;
 
   parameter DW = MDT_DATA_W;
   localparam KW = 2 * DW + SW;
-  localparam POS_W = MDT_STAGES;
+  localparam POS_W = STAGES;
   localparam CFG_W = 3;
   localparam LATENCY = 6;
   localparam TW_W = 17;
   localparam TW_FRAC = 15;
   localparam S_UP = INVERSE ? 2 * SLOT + 1 : 2 * SLOT + 2;
   localparam S_DN = INVERSE ? 2 * SLOT + 2 : 2 * SLOT + 1;
-  localparam HAS_UP = (S_UP + 2 <= MDT_STAGES) ? 1 : 0;
-  localparam HAS_DN = (S_DN + 2 <= MDT_STAGES) ? 1 : 0;
+  localparam HAS_UP = (S_UP + 2 <= STAGES) ? 1 : 0;
+  localparam HAS_DN = (S_DN + 2 <= STAGES) ? 1 : 0;
 
   input wire clk;
   input wire rst_n;
@@ -110,17 +111,20 @@ module mdt_sdf_tw (
     end
   end
 
+  // the shifted product needs 11 bits whatever the stage count
+  localparam PROD_W = (POS_W + 2 > 11) ? POS_W + 2 : 11;
+
   // e = beta(q) n 2^(9-s), beta the bit reverse of the quarter q
   function [10:0] tw_index;
     input [POS_W-1:0] pos;
     input integer s;
     reg [1:0] quarter;
     reg [POS_W-1:0] n;
-    reg [POS_W+1:0] product;
+    reg [PROD_W-1:0] product;
     begin
       quarter = pos[s+:2];
       n = pos & ~({POS_W{1'b1}} << s);
-      product = {2'b00, n} * {{POS_W{1'b0}}, quarter[0], quarter[1]};
+      product = {{(PROD_W - POS_W) {1'b0}}, n} * {{(PROD_W - 2) {1'b0}}, quarter[0], quarter[1]};
       product = product << (9 - s);
       tw_index = product[10:0];
     end

@@ -80,6 +80,77 @@ module mdt_twiddle_rom (
           default: {rom_cos, rom_sin} = {17'd0, 17'd0};
         endcase
       end
+    end else if (INDEX_W == 7) begin : g_step7
+      always @(*) begin
+        case (rom_index)
+          7'd0:    {rom_cos, rom_sin} = {17'd32768, 17'd0};
+          7'd1:    {rom_cos, rom_sin} = {17'd32766, 17'd402};
+          7'd2:    {rom_cos, rom_sin} = {17'd32758, 17'd804};
+          7'd3:    {rom_cos, rom_sin} = {17'd32746, 17'd1206};
+          7'd4:    {rom_cos, rom_sin} = {17'd32729, 17'd1608};
+          7'd5:    {rom_cos, rom_sin} = {17'd32706, 17'd2009};
+          7'd6:    {rom_cos, rom_sin} = {17'd32679, 17'd2411};
+          7'd7:    {rom_cos, rom_sin} = {17'd32647, 17'd2811};
+          7'd8:    {rom_cos, rom_sin} = {17'd32610, 17'd3212};
+          7'd9:    {rom_cos, rom_sin} = {17'd32568, 17'd3612};
+          7'd10:   {rom_cos, rom_sin} = {17'd32522, 17'd4011};
+          7'd11:   {rom_cos, rom_sin} = {17'd32470, 17'd4410};
+          7'd12:   {rom_cos, rom_sin} = {17'd32413, 17'd4808};
+          7'd13:   {rom_cos, rom_sin} = {17'd32352, 17'd5205};
+          7'd14:   {rom_cos, rom_sin} = {17'd32286, 17'd5602};
+          7'd15:   {rom_cos, rom_sin} = {17'd32214, 17'd5998};
+          7'd16:   {rom_cos, rom_sin} = {17'd32138, 17'd6393};
+          7'd17:   {rom_cos, rom_sin} = {17'd32058, 17'd6787};
+          7'd18:   {rom_cos, rom_sin} = {17'd31972, 17'd7180};
+          7'd19:   {rom_cos, rom_sin} = {17'd31881, 17'd7571};
+          7'd20:   {rom_cos, rom_sin} = {17'd31786, 17'd7962};
+          7'd21:   {rom_cos, rom_sin} = {17'd31686, 17'd8351};
+          7'd22:   {rom_cos, rom_sin} = {17'd31581, 17'd8740};
+          7'd23:   {rom_cos, rom_sin} = {17'd31471, 17'd9127};
+          7'd24:   {rom_cos, rom_sin} = {17'd31357, 17'd9512};
+          7'd25:   {rom_cos, rom_sin} = {17'd31238, 17'd9896};
+          7'd26:   {rom_cos, rom_sin} = {17'd31114, 17'd10279};
+          7'd27:   {rom_cos, rom_sin} = {17'd30986, 17'd10660};
+          7'd28:   {rom_cos, rom_sin} = {17'd30853, 17'd11039};
+          7'd29:   {rom_cos, rom_sin} = {17'd30715, 17'd11417};
+          7'd30:   {rom_cos, rom_sin} = {17'd30572, 17'd11793};
+          7'd31:   {rom_cos, rom_sin} = {17'd30425, 17'd12167};
+          7'd32:   {rom_cos, rom_sin} = {17'd30274, 17'd12540};
+          7'd33:   {rom_cos, rom_sin} = {17'd30118, 17'd12910};
+          7'd34:   {rom_cos, rom_sin} = {17'd29957, 17'd13279};
+          7'd35:   {rom_cos, rom_sin} = {17'd29792, 17'd13646};
+          7'd36:   {rom_cos, rom_sin} = {17'd29622, 17'd14010};
+          7'd37:   {rom_cos, rom_sin} = {17'd29448, 17'd14373};
+          7'd38:   {rom_cos, rom_sin} = {17'd29269, 17'd14733};
+          7'd39:   {rom_cos, rom_sin} = {17'd29086, 17'd15091};
+          7'd40:   {rom_cos, rom_sin} = {17'd28899, 17'd15447};
+          7'd41:   {rom_cos, rom_sin} = {17'd28707, 17'd15800};
+          7'd42:   {rom_cos, rom_sin} = {17'd28511, 17'd16151};
+          7'd43:   {rom_cos, rom_sin} = {17'd28311, 17'd16500};
+          7'd44:   {rom_cos, rom_sin} = {17'd28106, 17'd16846};
+          7'd45:   {rom_cos, rom_sin} = {17'd27897, 17'd17190};
+          7'd46:   {rom_cos, rom_sin} = {17'd27684, 17'd17531};
+          7'd47:   {rom_cos, rom_sin} = {17'd27467, 17'd17869};
+          7'd48:   {rom_cos, rom_sin} = {17'd27246, 17'd18205};
+          7'd49:   {rom_cos, rom_sin} = {17'd27020, 17'd18538};
+          7'd50:   {rom_cos, rom_sin} = {17'd26791, 17'd18868};
+          7'd51:   {rom_cos, rom_sin} = {17'd26557, 17'd19195};
+          7'd52:   {rom_cos, rom_sin} = {17'd26320, 17'd19520};
+          7'd53:   {rom_cos, rom_sin} = {17'd26078, 17'd19841};
+          7'd54:   {rom_cos, rom_sin} = {17'd25833, 17'd20160};
+          7'd55:   {rom_cos, rom_sin} = {17'd25583, 17'd20475};
+          7'd56:   {rom_cos, rom_sin} = {17'd25330, 17'd20788};
+          7'd57:   {rom_cos, rom_sin} = {17'd25073, 17'd21097};
+          7'd58:   {rom_cos, rom_sin} = {17'd24812, 17'd21403};
+          7'd59:   {rom_cos, rom_sin} = {17'd24548, 17'd21706};
+          7'd60:   {rom_cos, rom_sin} = {17'd24279, 17'd22006};
+          7'd61:   {rom_cos, rom_sin} = {17'd24008, 17'd22302};
+          7'd62:   {rom_cos, rom_sin} = {17'd23732, 17'd22595};
+          7'd63:   {rom_cos, rom_sin} = {17'd23453, 17'd22884};
+          7'd64:   {rom_cos, rom_sin} = {17'd23170, 17'd23170};
+          default: {rom_cos, rom_sin} = {17'd0, 17'd0};
+        endcase
+      end
     end else if (INDEX_W == 8) begin : g_step8
       always @(*) begin
         case (rom_index)

@@ -14,7 +14,8 @@ import sys
 FRAC = 15
 TABLE = 2048
 OCTANT = TABLE // 8
-INDEX_WIDTHS = (2, 4, 6, 8, 9)
+# 7 and 9 serve the last slot of an odd stage count (512 and 2,048 points)
+INDEX_WIDTHS = (2, 4, 6, 7, 8, 9)
 
 
 def nearest(value):

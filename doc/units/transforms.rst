@@ -17,11 +17,14 @@ with the adder and subtracter exchanged, and a twiddle multiplier behind
 every second stage. Every complex multiplier is the three real multiplier
 form of equation 16 of that paper, built from ``mdt_mul2``.
 
-Each transform has eleven stages with the feedback delays 2^k, k = 0 to 10.
-The size N = 2^L (L = 8 + size code) is taken from the frame snapshot, so the
-same hardware serves 256 to 2,048 points. Stages with 2^k >= N are inactive
-and pass samples through their pipeline registers. Five twiddle slots are
-shared between the pairings of odd and even L.
+Each transform has K = log2(MAX_BINS) stages with the feedback delays 2^k,
+k = 0 to K - 1 (eleven in the shipped build). The size N = 2^L (L = 8 + size
+code) is taken from the frame snapshot, so the same hardware serves 256
+points up to MAX_BINS. Stages with 2^k >= N are inactive
+and pass samples through their pipeline registers. (K - 1) / 2 twiddle slots,
+rounded down (five in the shipped build), are shared between the pairings of
+odd and even L. With an even K the position behind stage K - 1, which never
+multiplies, has no slot.
 
 Every job gets its own scaling plan. A small sequential engine in
 ``mdt_ffw`` works it out from the job's bounds while the first samples
@@ -42,13 +45,13 @@ The submodules are listed in the following table.
 ================ ===============================================================
 Module           Contents
 ================ ===============================================================
-mdt_ffw          input stage, plan engine, plan table, 11 forward stages,
-                 5 twiddle slots
-mdt_fiv          plan table, 11 inverse stages of 21 bits, 5 twiddle slots,
+mdt_ffw          input stage, plan engine, plan table, K forward stages and
+                 their twiddle slots
+mdt_fiv          plan table, K inverse stages of 21 bits and their slots,
                  output rounding of the real part
 mdt_xsp          template spectrum RAM, spectrum product, shift and saturation
 mdt_sdf_plan     plan engine: bounds, product shift, inverse plan and gain
-mdt_sdf_core     11 stages and 5 slots of one transform
+mdt_sdf_core     the K stages and the slots of one transform
 mdt_sdf_bf       one SDF butterfly stage (flops for 2^k <= 64, RAM above)
 mdt_sdf_tw       one twiddle slot with its own twiddle table
 mdt_sdf_dly      pass delay of a twiddle slot
@@ -100,8 +103,11 @@ inv_mask   10:0    bit k set: the inverse stage with delay 2^k halves
 shift      16:11   product shift s of ``mdt_xsp`` (``ffw_plan`` only)
 ========== ======= ============================================================
 
-The parameter ``MAX_BINS`` (2,048) is accepted for the lane wrapper. The
-datapath is built for 2,048 points.
+The parameter ``MAX_BINS`` is a power of two from 256 to 2,048 (2,048 in the
+shipped build). It sets K and the size of the template spectrum RAM. A
+smaller build keeps the widths, arithmetic, tables and pipeline of the stages
+and slots it has, and serves frame sizes up to ``MAX_BINS`` only. The plan
+word keeps its 17 bits, and mask bits K and above are zero.
 
 3 Arithmetic
 ============
@@ -193,7 +199,7 @@ exactly one stage.
 ------------------
 
 Stage k has the delay D = 2^k and is active when k < L. ``mdt_ffw`` runs the
-stages in the order k = 10 down to 0, ``mdt_fiv`` in the order k = 0 up to
+stages in the order k = K - 1 down to 0, ``mdt_fiv`` in the order k = 0 up to
 10. Each active stage is of type I or type II, and type II stages apply the
 rotation of section 3.4. The stage types and the twiddle slot positions are
 given in the following table.
@@ -239,7 +245,7 @@ radix-2 stage.
 
 Each stage, and each twiddle slot, keeps a position count p: a valid sample
 with ``first`` set has p = 0, every other valid sample has the previous
-sample's p plus one (modulo 2,048). p is counted on the stage's own input
+sample's p plus one (modulo MAX_BINS). p is counted on the stage's own input
 stream and is 0 for the first sample after reset. A stage keeps the last D
 samples it has received. Let m be the sample received exactly D valid
 samples before the current input x (with its side-band), and let bit k of p
@@ -409,6 +415,10 @@ mdt_fiv      74          4 RAM stages of 3, 7 flop stages of 1, 9 twiddle
 ``mdt_fiv`` takes its input straight from the output registers of
 ``mdt_xsp`` and spends the cycle on the output rounding instead.
 
+These are the figures of the shipped build. At ``MAX_BINS`` = 256 both
+transforms take 47 cycles, with one RAM stage of 3 and six twiddle
+positions.
+
 A twiddle slot serves two positions, and a sample takes six cycles through
 a slot whether it is multiplied or not. The slot has one multiplier path
 and one pass delay. A sample that needs its twiddle takes the multiplier; a
@@ -506,7 +516,7 @@ checker asserts that no cycle requests both a read and a write.
 A twiddle slot whose finer position is s reads only the angles that are
 multiples of 2^(9 - s), so its table holds the first octant at that step,
 2^(s - 1) + 1 entries of C and S. The slots of a transform hold 3, 9, 33,
-129 and 257 entries. The value w.re - w.im of the common multiplier is
+129 and 257 entries (3, 9 and 33 at 256 points). The value w.re - w.im of the common multiplier is
 formed from the table outputs as C + S or C - S by one adder each, in the
 table stage.
 

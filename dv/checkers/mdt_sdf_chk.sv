@@ -30,7 +30,7 @@ module mdt_sdf_bf_chk #(
   a_compute_primed :
   assert property (@(posedge clk) disable iff (!rst_n) step && compute |-> primed);
 
-  // the register block refuses a frame size above MAX_BINS
+  // a build serves frame sizes up to its own MAX_BINS only
   a_size_built :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> frame_log <= STAGES);
 

@@ -4,10 +4,14 @@
 
 `timescale 1ns / 1ps
 
-module tb_mdt_sdf;
+module tb_mdt_sdf #(
+    parameter int MAX_BINS = 2048
+);
 
   `include "mdt_defs.vh"
 
+  // frame sizes 256 << code up to MAX_BINS
+  localparam int MAX_CODE = $clog2(MAX_BINS) - 8;
   localparam DW = MDT_DATA_W;
   localparam SW = MDT_SB_W;
   localparam MAXN = 2048;
@@ -38,7 +42,9 @@ module tb_mdt_sdf;
   wire ffw_gain_valid;
   wire [MDT_GAIN_W-1:0] ffw_gain;
 
-  mdt_ffw u_ffw (
+  mdt_ffw #(
+      .MAX_BINS(MAX_BINS)
+  ) u_ffw (
       .clk           (clk),
       .rst_n         (rst_n),
       .fir_valid     (fir_valid),
@@ -55,7 +61,9 @@ module tb_mdt_sdf;
       .ffw_gain      (ffw_gain)
   );
 
-  mdt_xsp u_xsp (
+  mdt_xsp #(
+      .MAX_BINS(MAX_BINS)
+  ) u_xsp (
       .clk      (clk),
       .rst_n    (rst_n),
       .ffw_valid(ffw_valid),
@@ -71,7 +79,9 @@ module tb_mdt_sdf;
       .xsp_plan (xsp_plan)
   );
 
-  mdt_fiv u_fiv (
+  mdt_fiv #(
+      .MAX_BINS(MAX_BINS)
+  ) u_fiv (
       .clk      (clk),
       .rst_n    (rst_n),
       .xsp_valid(xsp_valid),
@@ -94,7 +104,9 @@ module tb_mdt_sdf;
   wire [DW-1:0] solo_out_data;
   wire [SW-1:0] solo_out_sb;
 
-  mdt_fiv u_fiv_solo (
+  mdt_fiv #(
+      .MAX_BINS(MAX_BINS)
+  ) u_fiv_solo (
       .clk      (clk),
       .rst_n    (rst_n),
       .xsp_valid(solo_valid),
@@ -549,9 +561,9 @@ module tb_mdt_sdf;
   // flush, with the register schedule and with AUTO
   task automatic case_ffw(input int gaps);
     gap_pct = gaps;
-    for (int pass = 0; pass < 8; pass++) begin
-      int code = pass % 4;
-      bit auto_on = pass >= 4;
+    for (int pass = 0; pass < 2 * (MAX_CODE + 1); pass++) begin
+      int code = pass % (MAX_CODE + 1);
+      bit auto_on = pass > MAX_CODE;
       int log_n = 8 + code;
       int n = 1 << log_n;
       int blocks[$][];
@@ -588,6 +600,7 @@ module tb_mdt_sdf;
     int sent[$][];
     int logs[$];
     int d[];
+    if (MAX_CODE < 3) fail("size_change needs every frame size up to 2,048 points");
     gap_pct = 10;
     reset_dut();
     foreach (codes[f]) begin
@@ -617,7 +630,7 @@ module tb_mdt_sdf;
   // Delay mode: ffw and the whole chain are exact delays, gain 0
   task automatic case_delay();
     gap_pct = 20;
-    for (int code = 0; code < 4; code++) begin
+    for (int code = 0; code <= MAX_CODE; code++) begin
       int n = 256 << code;
       int d[];
       int total;
@@ -709,7 +722,7 @@ module tb_mdt_sdf;
     int missed = 0;
     void'($value$plusargs("reps=%d", reps));
     gap_pct = 5;
-    for (int code = 0; code < 4; code++) begin
+    for (int code = 0; code <= MAX_CODE; code++) begin
       int n = 256 << code;
       real worst = 1000.0, q;
       bit asat;
@@ -725,7 +738,7 @@ module tb_mdt_sdf;
       $display("SQNR N=%0d %.1f dB (worst of %0d, target 55)", n, worst, reps);
       missed += worst < 55.0;
     end
-    if (missed > 0) fail($sformatf("SQNR below 55 dB at %0d of 4 sizes", missed));
+    if (missed > 0) fail($sformatf("SQNR below 55 dB at %0d of %0d sizes", missed, MAX_CODE + 1));
   endtask
 
   // 256(m + 1/256 ...) bounds of 256 log2 x, Interface Specification 9.1
@@ -750,21 +763,22 @@ module tb_mdt_sdf;
     return 256 * p + longint'($ceil(256.0 * $ln(1.0 + (m + 1) / 256.0) / $ln(2.0)));
   endfunction
 
-  // 2,048 bins, 400 shots, ambient 0.01 photons a bin and shot, a 50-photon
-  // echo on the positive chips of the template at bin 700
+  // MAX_BINS bins, 400 shots, ambient 0.01 photons a bin and shot, a
+  // 50-photon echo on the positive chips of the template at bin 700 of 2,048
   task automatic lowcount_histogram(input bit first_photon, input int t[], output int h[],
                                     output longint total);
     int shots = 400;
-    int counts[] = new[2048];
-    real rate[] = new[2048];
+    int echo_bin = 700 * MAX_BINS / 2048;
+    int counts[] = new[MAX_BINS];
+    real rate[] = new[MAX_BINS];
     int positive = 0;
     longint events = 0, armed, d1, d2;
     foreach (t[i]) positive += t[i] > 0;
     foreach (rate[i]) rate[i] = 0.01;
-    foreach (t[i]) if (t[i] > 0) rate[700+i] += 50.0 / (shots * positive);
+    foreach (t[i]) if (t[i] > 0) rate[echo_bin+i] += 50.0 / (shots * positive);
     foreach (counts[i]) counts[i] = 0;
     for (int s = 0; s < shots; s++) begin
-      for (int b = 0; b < 2048; b++) begin
+      for (int b = 0; b < MAX_BINS; b++) begin
         if ($urandom() / 4294967296.0 < 1.0 - $exp(-rate[b])) begin
           counts[b]++;
           events++;
@@ -772,7 +786,7 @@ module tb_mdt_sdf;
         end
       end
     end
-    h = new[2048];
+    h = new[MAX_BINS];
     if (!first_photon) begin
       foreach (h[i]) h[i] = counts[i] > 4095 ? 65520 : 16 * counts[i];
       total = 16 * events;
@@ -793,7 +807,7 @@ module tb_mdt_sdf;
     d1 = shots;
     d2 = d1 - events > 0 ? d1 - events : 0;
     total = (16 * shots * (lgu(d1) - lgd(d2 > 1 ? d2 : 1)) * MDT_LN2_Q16) >> 24;
-    total += 1 + 2 * 2048 + (d2 == 0 ? 65535 : 0);
+    total += 1 + 2 * MAX_BINS + (d2 == 0 ? 65535 : 0);
   endtask
 
   // run_chain with a data bound S given instead of the exact sum
@@ -816,10 +830,10 @@ module tb_mdt_sdf;
       binary_template(t);
       lowcount_histogram(mode == 1, t, h, total);
       if (abs_sum(h) > total) fail("low-count: bound S below the sum of the histogram");
-      run_chain_bounded(3, h, t, total, q, asat);
+      run_chain_bounded(MAX_CODE, h, t, total, q, asat);
       name = mode ? "FIRST_PHOTON" : "MULTI_EVENT";
-      $display("SQNR low-count N=2048 %s, AUTO, S=%0d: %.1f dB, gain %0d, asat %0d", name, total,
-               q, gains[0], asat);
+      $display("SQNR low-count N=%0d %s, AUTO, S=%0d: %.1f dB, gain %0d, asat %0d", MAX_BINS, name,
+               total, q, gains[0], asat);
       if (asat) fail("low-count histogram saturates with AUTO set");
     end
   endtask
@@ -829,10 +843,10 @@ module tb_mdt_sdf;
     int d[];
     gap_pct = 0;
     reset_dut();
-    set_snap(0, 3, 1'b1, 'h000, 'h000, 0, 1'b0);
-    histogram(2048, 1, d);
-    send_job(MDT_JOB_DATA, 0, 1, 2048, d);
-    send_flush(0, 2048);
+    set_snap(0, MAX_CODE, 1'b1, 'h000, 'h000, 0, 1'b0);
+    histogram(MAX_BINS, 1, d);
+    send_job(MDT_JOB_DATA, 0, 1, MAX_BINS, d);
+    send_flush(0, MAX_BINS);
     drain(300);
     if (!ffw_blocks[0].asat) fail("saturate: ffw asat not set under a weak schedule");
     if (!fiv_blocks[0].asat) fail("saturate: asat not carried to the fiv output");
@@ -903,7 +917,7 @@ module tb_mdt_sdf;
   task automatic case_bitexact();
     void'($system("rm -rf bitexact && mkdir -p bitexact"));
     gap_pct = 20;
-    for (int code = 0; code < 4; code++)
+    for (int code = 0; code <= MAX_CODE; code++)
       for (int variant = 0; variant < 3; variant++) bitexact_run("bitexact", code, variant);
     run_model("bitexact");
   endtask
@@ -913,7 +927,7 @@ module tb_mdt_sdf;
     void'($system("rm -rf reset_mid && mkdir -p reset_mid"));
     gap_pct = 10;
     for (int c = 0; c < 2; c++) begin
-      int code = c == 0 ? 3 : 0;
+      int code = c == 0 ? MAX_CODE : 0;
       int n = 256 << code;
       int tpl[], d[];
       reset_dut();
@@ -942,7 +956,7 @@ module tb_mdt_sdf;
       if (ffw_valid || xsp_valid || fiv_valid) fail("output valid right after reset");
 
       // The template job starts on the first edge after reset
-      open_run("reset_mid", $sformatf("n%0d", n), 1'b1, 1'b0);
+      open_run("reset_mid", $sformatf("r%0d_n%0d", c, n), 1'b1, 1'b0);
       histogram(n, 0, d);
       gap_pct = 0;
       send_job(MDT_JOB_TPL, 0, 0, n, tpl);
@@ -1037,7 +1051,7 @@ module tb_mdt_sdf;
   task automatic case_edge();
     void'($system("rm -rf edge && mkdir -p edge"));
     gap_pct = 10;
-    for (int code = 0; code < 4; code++) begin
+    for (int code = 0; code <= MAX_CODE; code++) begin
       int n = 256 << code;
       for (int len = 4; len <= 256; len += 252) begin
         int tpl[], spike[], d[];
@@ -1067,7 +1081,7 @@ module tb_mdt_sdf;
   // 0/1 and full-range templates on full-scale random histograms
   task automatic case_tpl_range();
     gap_pct = 5;
-    for (int code = 0; code < 4; code++) begin
+    for (int code = 0; code <= MAX_CODE; code++) begin
       int n = 256 << code;
       for (int kind = 0; kind < 2; kind++) begin
         real q;
@@ -1085,20 +1099,22 @@ module tb_mdt_sdf;
     end
   endtask
 
-  // AUTO toggled, then the masks changed, between CODED frames at N = 512.
+  // AUTO toggled, then the masks changed, between CODED frames at N = 512
+  // (256 when that is the largest size).
   // A run holds two snapshot slots, so the frames alternate between them.
   // The template job runs whenever N, AUTO or the forward mask of the stored
   // spectrum differ, as the scheduler does.
   task automatic toggle_run(input string run, input bit auto0, input int fwd0, input int inv0,
                             input int xsh0, input bit auto1, input int fwd1, input int inv1,
                             input int xsh1);
-    int n = 512;
+    int code = MAX_CODE > 0 ? 1 : 0;
+    int n = 256 << code;
     int tpl[], d[];
     bit stored_auto = 1'b0;
     int stored_fwd = -1;
     reset_dut();
-    set_snap(0, 1, 1'b1, fwd0, inv0, xsh0, auto0);
-    set_snap(1, 1, 1'b1, fwd1, inv1, xsh1, auto1);
+    set_snap(0, code, 1'b1, fwd0, inv0, xsh0, auto0);
+    set_snap(1, code, 1'b1, fwd1, inv1, xsh1, auto1);
     open_run("auto_toggle", run, 1'b1, 1'b0);
     binary_template(tpl);
     tpl = new[n] (tpl);
@@ -1137,7 +1153,7 @@ module tb_mdt_sdf;
   task automatic case_bound_edge();
     void'($system("rm -rf bound_edge && mkdir -p bound_edge"));
     gap_pct = 5;
-    for (int code = 0; code < 4; code++) begin
+    for (int code = 0; code <= MAX_CODE; code++) begin
       int n = 256 << code;
       int tpl[], d[];
       longint target, have;
