@@ -119,9 +119,18 @@ Setting                   Value
 ``PRE_GLOBAL_ROUTE_TCL``
 ``POST_FINAL_REPORT_TCL`` ``syn/pnr/corners.tcl``, slack per corner and
                           unrouted nets
+``FASTROUTE_TCL``        ``syn/pnr/fastroute.tcl``, 35 % of Metal2 and 20 %
+                          of Metal3 held back from the global router
 ========================= ===================================================
 
 The decap cells are left out of the fill because they break rule M1.b.
+
+The platform holds back 5 % of every routing layer. In the run of
+``mdt_sch`` with that setting the global router put 42 % of Metal2 and 38 %
+of Metal3 in use but under 5 % of Metal4 and Metal5, and the detailed router
+started from 25,995 violations, nearly all Metal2 shorts and spacing at the
+cells' pins, and took 89 minutes to clear them. Holding back more of Metal2
+and Metal3 moves long wires up. Runs from commit f1eb69d on use this setting.
 The repair-buffer limit is raised from the default 20 % of the instances
 because the hold repair of the port paths alone needs more than that in a
 small unit (572 hold buffers in ``mdt_seq``).
@@ -130,8 +139,18 @@ The LEF and GDS views and the slow, typical and fast Liberty views of the
 SRAM macros come from the IHP SG13G2 SRAM library (``ADDITIONAL_LEFS``,
 ``ADDITIONAL_GDS``, ``ADDITIONAL_SLOW_LIBS``, ``ADDITIONAL_TYP_LIBS`` and
 ``ADDITIONAL_FAST_LIBS``). The macros are placed by the flow's macro
-placer with the platform's halo of 40 um. A halo of 20 um left too few
-routing tracks between the macros of ``mdt_wr`` (section 6).
+placer with the platform's halo of 40 um.
+
+Every pin of an SRAM macro lies on one long edge, 368 pins on the 703 um
+edge of the 256x32 two-port macro, and no standard cell may sit in the
+halo, so every net of a macro pin runs along the channel in front of that
+edge to the nearest cells. Up to commit 5f6c208 the RAM wrappers tied the
+bit masks and the test inputs to constants, 254 constant pins on each
+macro of ``mdt_wr``, and the flow gives every constant pin its own tie cell
+outside the halo. From commit 5f6c208 the bit masks follow the write or
+read enable and the test inputs follow their functional twins, which the
+macro ignores while BIST_EN is low. Ten pins a macro remain tied. No
+layout has been run with the new wrappers yet.
 
 The core grid is the platform's: a ring and stripes on TopMetal1 and
 TopMetal2 and Metal1 rails along the rows. Each macro gets its own grid.
@@ -161,18 +180,31 @@ mdt_pil          28,602      0 whole
 mdt_tdc          30,182      0 whole
 mdt_pk           46,512      0 whole             no size parameter
 mdt_fir          46,258      0 whole             no size parameter
-mdt_ffw         117,822      8 not laid out      no size parameter
-mdt_fiv         119,715      8 not laid out      no size parameter
+mdt_ffw         117,822      8 256 points        83,074 cells, 2 macros
+mdt_fiv         119,715      8 256 points        81,330 cells, 2 macros
 ======== ============== ====== ================= =============================
 
-The transforms (``mdt_ffw`` and ``mdt_fiv``) cannot be laid out at a
-reduced size yet. Their number of stages is ``MDT_STAGES`` of the shared
-definitions, fixed at 11 (2,048 points), and their ``MAX_BINS`` parameter
-is not used inside them. The same holds for ``MAX_BINS`` of ``mdt_pk``.
-At 256 points the transforms would keep every datapath path of the full
-size at about an eighth of the memory, but that needs the number of stages
-to follow ``MAX_BINS``. ``mdt_pk`` and ``mdt_fir`` are just above
-40,000 cells and have no size parameter, so they are laid out whole.
+The transforms (``mdt_ffw`` and ``mdt_fiv``) are laid out at 256 points
+(``MAX_BINS`` 256), which keeps every datapath path of the full size. Their
+number of stages is log2(MAX_BINS), so the 256-point build has 8 stages,
+one RAM stage and three twiddle slots in place of 11 stages, four RAM
+stages and five slots. Its feedback RAM holds 4,608 bits in two macros,
+against 69,120 bits in eight. The units stay above 40,000 cells, because
+the seven flop stages, the nine multipliers of the three slots and the plan
+engine do not shrink with the size. The following table gives the size at
+256 points, measured by ``make synth`` with ``MDT_UNIT`` set to the unit and
+``VERILOG_TOP_PARAMS="MAX_BINS 256"`` (commit fc947cd).
+
+======== ====== ================= ========== ====== =================
+Unit     Cells  Cell area (um2)   Flip-flops Macros Macro area (um2)
+======== ====== ================= ========== ====== =================
+mdt_ffw  83,074 1,259,750         9,733      2      100,978
+mdt_fiv  81,330 1,243,865         9,501      2      100,978
+======== ====== ================= ========== ====== =================
+
+``MAX_BINS`` of ``mdt_pk`` is not used inside it. ``mdt_pk`` and ``mdt_fir``
+are just above 40,000 cells and have no size parameter, so they are laid
+out whole.
 
 6 Results
 =========
@@ -223,11 +255,30 @@ at the macro and -0.18 ns after repair, so neither placement nor the clock tree 
 data must be registered inside ``mdt_reg`` before the unit meets the port
 budget.
 
-The first run of ``mdt_wr`` stopped in global routing with 43 overflows.
-With a macro halo of 20 um the four record macros were stacked with
-channels of 40 um, and the overflows lie where those channels open to the
-core, since each macro has 368 pins along its channel. After the clock tree it had 16,482 cells at 41.7 % utilization,
-0.133 ns of setup slack and 0.200 ns of hold slack. The second run uses the
-platform's halo of 40 um.
+Both runs of ``mdt_wr`` stopped in global routing, so the unit misses the
+layout targets. The following table gives the figures of each run after
+the clock tree (``4_1_cts`` metrics) and of the global router.
+
+================= ====================== ==================================
+Figure            First run (bfeea76)    Second run (f1eb69d)
+================= ====================== ==================================
+Macro halo        20 um                  40 um
+Routing layers    platform's 5 %         ``syn/pnr/fastroute.tcl``
+Cells             16,482                 16,726
+Utilization       41.7 %                 41.9 %
+Setup slack       0.133 ns               0.107 ns
+Hold slack        0.200 ns               0.200 ns
+Overflow          43                     299 (Metal4 109, Metal5 155)
+================= ====================== ==================================
+
+The four 256x32 two-port macros sit one above another, each with its 368
+pins on the edge that faces a channel, and the standard cells lie beside
+the stack. Every net of a pin therefore runs along its channel, up to the
+macro's 703 um length. The overflowing nets of the second run are nearly
+all tie nets of bit-mask and test pins. The wider halo gave no cell room in
+the channels and held back tracks, so it made the overflow worse. The RAM
+wrappers of commit 5f6c208 remove 244 of the 254 tied pins of each macro
+(section 4). That change came after both runs. ``mdt_wr`` is listed as a
+miss, with the figures of its first run, in the Known Issues document.
 
 Units not in the tables have not been laid out.

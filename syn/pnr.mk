@@ -3,7 +3,7 @@
 # ============================================================================
 
 PNR_UNITS ?= mdt_seq mdt_reg mdt_wr mdt_sch mdt_xsp mdt_hst mdt_pil mdt_tdc \
-             mdt_pk mdt_fir mdt_ffw mdt_fiv
+             mdt_fir mdt_pk mdt_fiv mdt_ffw
 PNR_DIR   ?= $(FLOW_DIR)/pnr
 PNR_CORES ?= 4
 
