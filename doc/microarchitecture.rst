@@ -181,7 +181,7 @@ write went three cycles earlier.
    input  clk, rst_n;
    input  [MDT_CFG_W-1:0]     reg_cfg;
    input                      reg_cfg_lock, reg_run, reg_stop, reg_tpl_load, reg_tpl_valid;
-   input  [MDT_TPL_W-1:0]     reg_tpl_rd_data;  // one cycle after sch_tpl_rd_en
+   input  [MDT_TPL_W-1:0]     reg_tpl_rd_data;  // two cycles after sch_tpl_rd_en
    input                      hst_sweep_busy;
    input  [1:0]               hst_drained;
    input  [NL-1:0]            hst_rd_valid, hst_rd_last, hst_rd_done, hst_sat_inc;
@@ -364,7 +364,7 @@ sample index plus one.
    output                     reg_cfg_lock;
    output                     reg_run, reg_stop, reg_clr_stat, reg_tpl_load;  // pulses
    output                     reg_tpl_valid;
-   output [MDT_TPL_W-1:0]     reg_tpl_rd_data;
+   output [MDT_TPL_W-1:0]     reg_tpl_rd_data;  // from a flop, two cycles after sch_tpl_rd_en
    output [MDT_SEED_W-1:0]    reg_seed;
    output [31:0]              reg_ring_base;
    output [MDT_RING_W-1:0]    reg_ring_size, reg_ring_tail;
@@ -372,7 +372,7 @@ sample index plus one.
    input                      sch_tpl_rd_en;
    input  [MDT_TPL_AW-1:0]    sch_tpl_rd_addr;
    input                      sch_tpl_job, sch_running, sch_busy, sch_no_template;
-   output                     reg_tpl_scan;     // statistics scan after LOAD_TPL
+   output                     reg_tpl_scan;     // statistics scan after LOAD_TPL and the access phase of a LOAD_TPL write, from flops
    output [MDT_TMAX_W-1:0]    reg_tpl_tmax;
    output [MDT_TSUM_W-1:0]    reg_tpl_tsum;
    input  [2*MDT_BUF_STATE_W-1:0] sch_buf_state;

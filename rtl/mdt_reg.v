@@ -209,19 +209,22 @@ module mdt_reg (
   reg [31:0] reg_wval_s1;
   reg [3:0] reg_coef_idx_s1;
   reg reg_tpl_data_en_s1;
+  reg reg_tpl_strb_ok_s1;
+  reg reg_load_setup_s1;
+  reg reg_legal;
 
   // The decode of a transfer is registered in its setup phase (and in a
   // wait cycle) because PADDR, PWRITE, PWDATA and PSTRB are stable from
-  // setup to completion. Only the busy checks are left for the access phase.
+  // setup to completion. The legality of the captured value and the busy
+  // checks are left for the access phase.
   wire reg_capture = psel && (!penable || !reg_ready);
   wire reg_access = psel && penable && reg_ready;
 
   wire reg_busy_ring = sch_running || sch_busy || wr_busy;
-  wire reg_load_access = reg_access && reg_sel_s1[SEL_CMD] && reg_wval_s1[MDT_CMD_LOAD_TPL];
   wire reg_tpl_busy = sch_tpl_job || reg_scan_busy;
   wire reg_err_live = (reg_sel_s1[SEL_CMD] && reg_wval_s1[MDT_CMD_LOAD_TPL] && reg_tpl_busy)
       || ((reg_sel_s1[SEL_RING_BASE] || reg_sel_s1[SEL_RING_SIZE]) && reg_busy_ring);
-  wire reg_err = reg_err_s1 || (reg_write_s1 && reg_err_live);
+  wire reg_err = reg_err_s1 || (reg_write_s1 && (!reg_legal || reg_err_live));
   wire reg_commit = reg_access && reg_write_s1 && !reg_err;
 
   assign pready  = reg_ready;
@@ -264,7 +267,6 @@ module mdt_reg (
   reg [SEL_W-1:0] dec_sel;
   reg [31:0] dec_merged;
   reg [31:0] dec_wval;
-  reg dec_legal;
   reg [MDT_COEF_W-1:0] dec_coef;
 
   always @* begin
@@ -410,92 +412,12 @@ module mdt_reg (
     end
   end
 
-  // Legality of the value the register would take
+  // Value the register would take
   always @* begin
     dec_merged = (dec_rdata & ~reg_bmask) | reg_wmasked;
     dec_wval   = dec_merged;
-    dec_legal  = 1'b1;
-
-    if (dec_sel[SEL_CMD]) begin
+    if (dec_sel[SEL_CMD] || dec_sel[SEL_IRQ_STATUS] || dec_sel[SEL_TPL_DATA])
       dec_wval = reg_wmasked;
-      dec_legal = (reg_wmasked[31:4] == 28'd0)
-          && !(reg_wmasked[MDT_CMD_RUN] && reg_wmasked[MDT_CMD_STOP]);
-    end
-    if (dec_sel[SEL_IRQ_STATUS]) begin
-      dec_wval  = reg_wmasked;
-      dec_legal = (reg_wmasked[31:MDT_IRQ_W] == {(32 - MDT_IRQ_W) {1'b0}});
-    end
-    if (dec_sel[SEL_TPL_DATA]) begin
-      dec_wval = reg_wmasked;
-      dec_legal = ((reg_wmasked[31:MDT_TPL_W] == {(32 - MDT_TPL_W) {1'b0}})
-          || (reg_wmasked[31:MDT_TPL_W-1] == {(33 - MDT_TPL_W) {1'b1}}))
-          && (pstrb[1:0] == 2'b11 || pstrb == 4'b0000);
-    end
-    if (dec_sel[SEL_IRQ_ENABLE]) begin
-      dec_legal = (dec_merged[31:MDT_IRQ_W] == {(32 - MDT_IRQ_W) {1'b0}});
-    end
-    if (dec_sel[SEL_LOCK]) dec_legal = (dec_merged[31:1] == 31'd0);
-    if (dec_sel[SEL_MODE]) dec_legal = (dec_merged[31:MDT_MODE_W] == {(32 - MDT_MODE_W) {1'b0}});
-    if (dec_sel[SEL_BINS]) begin
-      dec_legal = (dec_merged == 32'd256) || (dec_merged == 32'd512)
-          || (dec_merged == 32'd1024) || (dec_merged == 32'd2048);
-    end
-    if (dec_sel[SEL_BINW]) begin
-      dec_legal = (dec_merged == 32'd1) || (dec_merged == 32'd2)
-          || (dec_merged == 32'd4) || (dec_merged == 32'd8);
-    end
-    if (dec_sel[SEL_GATE]) dec_legal = (dec_merged[31:MDT_GATE_W] == {(32 - MDT_GATE_W) {1'b0}});
-    if (dec_sel[SEL_SHOTS]) begin
-      dec_legal = (dec_merged[31:MDT_SHOTS_W] == {(32 - MDT_SHOTS_W) {1'b0}})
-          && (dec_merged[MDT_SHOTS_W-1:0] != {MDT_SHOTS_W{1'b0}});
-    end
-    if (dec_sel[SEL_PERIOD]) begin
-      dec_legal = (dec_merged[31:MDT_PERIOD_W] == {(32 - MDT_PERIOD_W) {1'b0}})
-          && (dec_merged[MDT_PERIOD_W-1:0] >= MDT_PERIOD_MIN);
-    end
-    if (dec_sel[SEL_LAT]) dec_legal = (dec_merged <= LAT_MAX);
-    if (dec_sel[SEL_CHEN]) begin
-      dec_legal = (dec_merged[31:NC] == {(32 - NC) {1'b0}}) && (dec_merged[NC-1:0] != {NC{1'b0}});
-    end
-    if (dec_sel[SEL_SEED]) begin
-      dec_legal = (dec_merged[31:MDT_SEED_W] == {(32 - MDT_SEED_W) {1'b0}})
-          && (dec_merged[MDT_SEED_W-1:0] != {MDT_SEED_W{1'b0}});
-    end
-    if (dec_sel[SEL_SFWD]) begin
-      dec_legal = (dec_merged[31:MDT_SFWD_AUTO_BIT+1] == {(31 - MDT_SFWD_AUTO_BIT) {1'b0}});
-    end
-    if (dec_sel[SEL_SINV]) begin
-      dec_legal = (dec_merged[31:MDT_SCALE_W] == {(32 - MDT_SCALE_W) {1'b0}});
-    end
-    if (dec_sel[SEL_XSHIFT]) begin
-      dec_legal = (dec_merged[31:MDT_XSHIFT_W] == {(32 - MDT_XSHIFT_W) {1'b0}});
-    end
-    if (dec_sel[SEL_FSHIFT]) begin
-      dec_legal = (dec_merged[31:MDT_FSHIFT_W] == {(32 - MDT_FSHIFT_W) {1'b0}});
-    end
-    if (dec_sel[SEL_PKK]) dec_legal = (dec_merged[31:MDT_PKK_W] == {(32 - MDT_PKK_W) {1'b0}});
-    if (dec_sel[SEL_PKSEP]) dec_legal = (dec_merged != 32'd0) && (dec_merged <= PKSEP_MAX);
-    if (dec_sel[SEL_PKMIN]) begin
-      dec_legal = (dec_merged[31:MDT_PKMIN_W] == {(32 - MDT_PKMIN_W) {1'b0}});
-    end
-
-    // A coefficient is legal when bits 31:11 are all copies of its sign
-    if (dec_sel[SEL_COEF]) begin
-      dec_legal = (dec_merged[31:MDT_COEF_W-1] == {(33 - MDT_COEF_W) {1'b0}})
-          || (dec_merged[31:MDT_COEF_W-1] == {(33 - MDT_COEF_W) {1'b1}});
-    end
-    if (dec_sel[SEL_RING_BASE]) dec_legal = (dec_merged[3:0] == 4'd0);
-    if (dec_sel[SEL_RING_SIZE]) begin
-      dec_legal = (dec_merged[31:MDT_RING_W] == {(32 - MDT_RING_W) {1'b0}})
-          && (dec_merged >= RING_SIZE_MIN);
-    end
-    if (dec_sel[SEL_RING_TAIL]) begin
-      dec_legal = (dec_merged[31:MDT_RING_W] == {(32 - MDT_RING_W) {1'b0}})
-          && (dec_merged[MDT_RING_W-1:0] < reg_size);
-    end
-    if (dec_sel[SEL_TPL_INDEX]) begin
-      dec_legal = (dec_merged[31:MDT_TPL_AW] == {(32 - MDT_TPL_AW) {1'b0}});
-    end
   end
 
   // Setup-phase capture
@@ -508,14 +430,111 @@ module mdt_reg (
       reg_wval_s1 <= 32'd0;
       reg_coef_idx_s1 <= 4'd0;
       reg_tpl_data_en_s1 <= 1'b0;
+      reg_tpl_strb_ok_s1 <= 1'b0;
     end else if (reg_capture) begin
       reg_rdata_s1 <= pwrite ? 32'd0 : dec_rdata;
       reg_write_s1 <= pwrite;
-      reg_err_s1 <= !dec_defined || (pwrite && (dec_read_only || !dec_legal));
+      reg_err_s1 <= !dec_defined || (pwrite && dec_read_only);
       reg_sel_s1 <= pwrite ? dec_sel : {SEL_W{1'b0}};
       reg_wval_s1 <= dec_wval;
       reg_coef_idx_s1 <= reg_word;
       reg_tpl_data_en_s1 <= (pstrb[1:0] == 2'b11);
+      reg_tpl_strb_ok_s1 <= (pstrb[1:0] == 2'b11) || (pstrb == 4'b0000);
+    end
+  end
+
+  // Legality of the captured value, decided from flops so that the paths
+  // from the APB inputs end at the decode
+  always @* begin
+    reg_legal = 1'b1;
+
+    if (reg_sel_s1[SEL_CMD]) begin
+      reg_legal = (reg_wval_s1[31:4] == 28'd0)
+          && !(reg_wval_s1[MDT_CMD_RUN] && reg_wval_s1[MDT_CMD_STOP]);
+    end
+    if (reg_sel_s1[SEL_IRQ_STATUS]) begin
+      reg_legal = (reg_wval_s1[31:MDT_IRQ_W] == {(32 - MDT_IRQ_W) {1'b0}});
+    end
+    if (reg_sel_s1[SEL_TPL_DATA]) begin
+      reg_legal = ((reg_wval_s1[31:MDT_TPL_W] == {(32 - MDT_TPL_W) {1'b0}})
+          || (reg_wval_s1[31:MDT_TPL_W-1] == {(33 - MDT_TPL_W) {1'b1}}))
+          && reg_tpl_strb_ok_s1;
+    end
+    if (reg_sel_s1[SEL_IRQ_ENABLE]) begin
+      reg_legal = (reg_wval_s1[31:MDT_IRQ_W] == {(32 - MDT_IRQ_W) {1'b0}});
+    end
+    if (reg_sel_s1[SEL_LOCK]) reg_legal = (reg_wval_s1[31:1] == 31'd0);
+    if (reg_sel_s1[SEL_MODE])
+      reg_legal = (reg_wval_s1[31:MDT_MODE_W] == {(32 - MDT_MODE_W) {1'b0}});
+    if (reg_sel_s1[SEL_BINS]) begin
+      reg_legal = (reg_wval_s1 == 32'd256) || (reg_wval_s1 == 32'd512)
+          || (reg_wval_s1 == 32'd1024) || (reg_wval_s1 == 32'd2048);
+    end
+    if (reg_sel_s1[SEL_BINW]) begin
+      reg_legal = (reg_wval_s1 == 32'd1) || (reg_wval_s1 == 32'd2)
+          || (reg_wval_s1 == 32'd4) || (reg_wval_s1 == 32'd8);
+    end
+    if (reg_sel_s1[SEL_GATE])
+      reg_legal = (reg_wval_s1[31:MDT_GATE_W] == {(32 - MDT_GATE_W) {1'b0}});
+    if (reg_sel_s1[SEL_SHOTS]) begin
+      reg_legal = (reg_wval_s1[31:MDT_SHOTS_W] == {(32 - MDT_SHOTS_W) {1'b0}})
+          && (reg_wval_s1[MDT_SHOTS_W-1:0] != {MDT_SHOTS_W{1'b0}});
+    end
+    if (reg_sel_s1[SEL_PERIOD]) begin
+      reg_legal = (reg_wval_s1[31:MDT_PERIOD_W] == {(32 - MDT_PERIOD_W) {1'b0}})
+          && (reg_wval_s1[MDT_PERIOD_W-1:0] >= MDT_PERIOD_MIN);
+    end
+    if (reg_sel_s1[SEL_LAT]) reg_legal = (reg_wval_s1 <= LAT_MAX);
+    if (reg_sel_s1[SEL_CHEN]) begin
+      reg_legal = (reg_wval_s1[31:NC] == {(32 - NC) {1'b0}}) && (reg_wval_s1[NC-1:0] != {NC{1'b0}});
+    end
+    if (reg_sel_s1[SEL_SEED]) begin
+      reg_legal = (reg_wval_s1[31:MDT_SEED_W] == {(32 - MDT_SEED_W) {1'b0}})
+          && (reg_wval_s1[MDT_SEED_W-1:0] != {MDT_SEED_W{1'b0}});
+    end
+    if (reg_sel_s1[SEL_SFWD]) begin
+      reg_legal = (reg_wval_s1[31:MDT_SFWD_AUTO_BIT+1] == {(31 - MDT_SFWD_AUTO_BIT) {1'b0}});
+    end
+    if (reg_sel_s1[SEL_SINV]) begin
+      reg_legal = (reg_wval_s1[31:MDT_SCALE_W] == {(32 - MDT_SCALE_W) {1'b0}});
+    end
+    if (reg_sel_s1[SEL_XSHIFT]) begin
+      reg_legal = (reg_wval_s1[31:MDT_XSHIFT_W] == {(32 - MDT_XSHIFT_W) {1'b0}});
+    end
+    if (reg_sel_s1[SEL_FSHIFT]) begin
+      reg_legal = (reg_wval_s1[31:MDT_FSHIFT_W] == {(32 - MDT_FSHIFT_W) {1'b0}});
+    end
+    if (reg_sel_s1[SEL_PKK]) reg_legal = (reg_wval_s1[31:MDT_PKK_W] == {(32 - MDT_PKK_W) {1'b0}});
+    if (reg_sel_s1[SEL_PKSEP]) reg_legal = (reg_wval_s1 != 32'd0) && (reg_wval_s1 <= PKSEP_MAX);
+    if (reg_sel_s1[SEL_PKMIN]) begin
+      reg_legal = (reg_wval_s1[31:MDT_PKMIN_W] == {(32 - MDT_PKMIN_W) {1'b0}});
+    end
+
+    // A coefficient is legal when bits 31:11 are all copies of its sign
+    if (reg_sel_s1[SEL_COEF]) begin
+      reg_legal = (reg_wval_s1[31:MDT_COEF_W-1] == {(33 - MDT_COEF_W) {1'b0}})
+          || (reg_wval_s1[31:MDT_COEF_W-1] == {(33 - MDT_COEF_W) {1'b1}});
+    end
+    if (reg_sel_s1[SEL_RING_BASE]) reg_legal = (reg_wval_s1[3:0] == 4'd0);
+    if (reg_sel_s1[SEL_RING_SIZE]) begin
+      reg_legal = (reg_wval_s1[31:MDT_RING_W] == {(32 - MDT_RING_W) {1'b0}})
+          && (reg_wval_s1 >= RING_SIZE_MIN);
+    end
+    if (reg_sel_s1[SEL_RING_TAIL]) begin
+      reg_legal = (reg_wval_s1[31:MDT_RING_W] == {(32 - MDT_RING_W) {1'b0}})
+          && (reg_wval_s1[MDT_RING_W-1:0] < reg_size);
+    end
+    if (reg_sel_s1[SEL_TPL_INDEX]) begin
+      reg_legal = (reg_wval_s1[31:MDT_TPL_AW] == {(32 - MDT_TPL_AW) {1'b0}});
+    end
+  end
+
+  // LOAD_TPL write in its setup or wait cycle, so high in its access cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_load_setup_s1 <= 1'b0;
+    end else begin
+      reg_load_setup_s1 <= reg_capture && pwrite && dec_sel[SEL_CMD] && reg_wmasked[MDT_CMD_LOAD_TPL];
     end
   end
 
@@ -689,7 +708,23 @@ module mdt_reg (
       .ram_rd_data(reg_tpl_word)
   );
 
-  assign reg_tpl_rd_data = reg_tpl_word;
+  // The read data is registered before the port, so it follows
+  // sch_tpl_rd_en by two cycles. The macro access alone takes more than the
+  // output budget leaves of the period.
+  reg reg_tpl_fetch_s1;
+  reg [MDT_TPL_W-1:0] reg_tpl_data_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_tpl_fetch_s1 <= 1'b0;
+      reg_tpl_data_s2  <= {MDT_TPL_W{1'b0}};
+    end else begin
+      reg_tpl_fetch_s1 <= sch_tpl_rd_en;
+      if (reg_tpl_fetch_s1) reg_tpl_data_s2 <= reg_tpl_word;
+    end
+  end
+
+  assign reg_tpl_rd_data = reg_tpl_data_s2;
   assign reg_tpl_valid = reg_tpl_valid_bit;
 
   // --------------------------------------------------------------------------
@@ -697,8 +732,10 @@ module mdt_reg (
   // --------------------------------------------------------------------------
   // A LOAD_TPL in its access phase already holds off the start of a template
   // job, whether or not it is refused, so a job deciding to start in that
-  // cycle never shares the read port with the scan.
-  assign reg_tpl_scan = reg_scan_busy || reg_load_access;
+  // cycle never shares the read port with the scan. The access phase is
+  // taken from the registered setup phase, because APB4 always follows a
+  // setup phase with its access phase, and so no APB input reaches the port.
+  assign reg_tpl_scan = reg_scan_busy || reg_load_setup_s1;
 
   reg reg_scan_rd_s1;
   reg reg_scan_last_s1;

@@ -566,8 +566,14 @@ module mdt_sch (
   reg sch_tpl_first_s1;
   reg sch_tpl_last_s1;
   reg sch_tpl_final_read_s1;
+  reg sch_tpl_valid_s2;
+  reg sch_tpl_read_s2;
+  reg sch_tpl_first_s2;
+  reg sch_tpl_last_s2;
+  reg sch_tpl_final_read_s2;
 
-  wire sch_tpl_go = (&sch_tpl_wait) && !sch_tpl_active_r && !sch_tpl_valid_s1 && !reg_tpl_scan;
+  wire sch_tpl_go = (&sch_tpl_wait) && !sch_tpl_active_r && !sch_tpl_valid_s1 && !sch_tpl_valid_s2 &&
+      !reg_tpl_scan;
   wire sch_tpl_read = sch_tpl_active_r && (sch_tpl_count_r < MDT_TPL_LEN);
   wire [MDT_SIZE_W-1:0] sch_tpl_size = sch_slot_r[sch_item_buf[0]][MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
 
@@ -582,6 +588,11 @@ module mdt_sch (
       sch_tpl_first_s1      <= 1'b0;
       sch_tpl_last_s1       <= 1'b0;
       sch_tpl_final_read_s1 <= 1'b0;
+      sch_tpl_valid_s2      <= 1'b0;
+      sch_tpl_read_s2       <= 1'b0;
+      sch_tpl_first_s2      <= 1'b0;
+      sch_tpl_last_s2       <= 1'b0;
+      sch_tpl_final_read_s2 <= 1'b0;
     end else begin
       if (sch_tpl_go) begin
         sch_tpl_active_r <= 1'b1;
@@ -598,13 +609,20 @@ module mdt_sch (
       sch_tpl_last_s1       <= sch_tpl_active_r && (sch_tpl_count_r == sch_tpl_end_r);
       sch_tpl_final_read_s1 <= sch_tpl_read && (sch_tpl_count_r == MDT_TPL_LEN - 1);
 
+      sch_tpl_valid_s2      <= sch_tpl_valid_s1;
+      sch_tpl_read_s2       <= sch_tpl_read_s1;
+      sch_tpl_first_s2      <= sch_tpl_first_s1;
+      sch_tpl_last_s2       <= sch_tpl_last_s1;
+      sch_tpl_final_read_s2 <= sch_tpl_final_read_s1;
+
       // Held from the start until the last template word has returned
       if (sch_tpl_go) sch_tpl_job_r <= 1'b1;
-      else if (sch_tpl_final_read_s1) sch_tpl_job_r <= 1'b0;
+      else if (sch_tpl_final_read_s2) sch_tpl_job_r <= 1'b0;
     end
   end
 
-  wire [MDT_PIL_W-1:0] sch_tpl_data = sch_tpl_read_s1 ? reg_tpl_rd_data : {MDT_PIL_W{1'b0}};
+  // Read data returns two cycles after the request
+  wire [MDT_PIL_W-1:0] sch_tpl_data = sch_tpl_read_s2 ? reg_tpl_rd_data : {MDT_PIL_W{1'b0}};
 
   assign sch_tpl_rd_en   = sch_tpl_read;
   assign sch_tpl_rd_addr = sch_tpl_count_r[MDT_TPL_AW-1:0];
@@ -636,10 +654,10 @@ module mdt_sch (
           .feed_item_done (sch_item_done[lane]),
           .feed_tpl_wait  (sch_tpl_wait[lane]),
           .feed_tpl_go    (sch_tpl_go),
-          .feed_tpl_valid (sch_tpl_valid_s1),
+          .feed_tpl_valid (sch_tpl_valid_s2),
           .feed_tpl_data  (sch_tpl_data),
-          .feed_tpl_first (sch_tpl_first_s1),
-          .feed_tpl_last  (sch_tpl_last_s1),
+          .feed_tpl_first (sch_tpl_first_s2),
+          .feed_tpl_last  (sch_tpl_last_s2),
           .feed_tpl_info  (sch_tpl_info),
           .feed_busy      (sch_feed_busy[lane]),
           .tdc_early      (tdc_early),

@@ -33,9 +33,12 @@ cycle one wait state.
 
 The address, the write data and the byte strobes are decoded in the setup
 phase (and in a wait cycle), because APB4 holds them stable until the
-transfer completes. The read multiplexer, the merged write value, the
-legality check and the address error are registered there. Only two checks
-are made in the access phase from live inputs: LOAD_TPL against
+transfer completes. The read multiplexer, the merged write value and the
+address error are registered there. The legality check is made in the
+access phase on the registered value, which keeps the paths from the APB
+inputs short and gives the same result, because neither the value nor
+RING_SIZE can change between the phases. Two checks are made in the access
+phase from live inputs: LOAD_TPL against
 ``sch_tpl_job`` and the template scan, and RING_BASE or RING_SIZE against
 ``sch_running``, ``sch_busy`` and ``wr_busy``. PRDATA is the registered read value, so a
 register read shows its value in the setup cycle. PSLVERR is high only in
@@ -121,8 +124,11 @@ committed half and is the top address bit of every port. The staging half
 is written through the write port by TPL_DATA at TPL_INDEX, and TPL_INDEX
 then advances modulo 256. The committed half is read through the read port,
 by ``sch_tpl_rd_en`` at ``sch_tpl_rd_addr`` or by the scan of section 2.5,
-and ``reg_tpl_rd_data`` follows one cycle later from the half that was
-committed at the read. Because writes always go to the staging half and
+and ``reg_tpl_rd_data`` follows two cycles later from the half that was
+committed at the read. The macro read data is registered before the port,
+because the macro access leaves too little of the period for the output
+budget of the unit. That register loads only in the cycle after a
+``sch_tpl_rd_en`` read, so the scan leaves it unchanged. Because writes always go to the staging half and
 reads to the committed half, the ports never address the same word.
 
 LOAD_TPL flips the pointer, sets the valid bit, returns TPL_INDEX to 0,
@@ -154,10 +160,10 @@ STATUS.TPL_JOB      while ``sch_tpl_job`` is high or the scan runs
 ``mdt_sch`` starts no template job while ``reg_tpl_scan`` is high, so the
 scan owns the read port. The flag covers the access cycle of every LOAD_TPL
 write, refused or not, because a job deciding to start in that cycle would
-otherwise read the committed half together with the scan. That term makes
-``reg_tpl_scan`` depend on PSEL and PENABLE in the access cycle, a path of a
-few gates from the APB inputs to the template start in ``mdt_sch``, which
-must be kept in mind for the input delay of the APB ports. A LOAD_TPL while
+otherwise read the committed half together with the scan. The term comes
+from a flop set in the setup phase (or a wait cycle) of a LOAD_TPL write,
+because an APB4 setup phase is always followed by its access phase, so
+``reg_tpl_scan`` is driven from flops. A LOAD_TPL while
 the scan runs gets PSLVERR and changes nothing, so a second load cannot
 restart it. The scan runs at LOAD_TPL time and adds no latency to frames.
 ``reg_tpl_tmax`` and ``reg_tpl_tsum`` are constant during a template job,
@@ -306,8 +312,10 @@ stat            every counter, 16 drops in one cycle, CLR_STAT with an
                 increment of every counter in the access cycle, increment
                 one cycle later, saturation, CH_RATE and CH_OOG
 cmd             command pulses, RUN with STOP refused, ``reg_cfg`` image
-tpl             staging writes with wrap, LOAD_TPL, committed reads of a
-                template job during staging writes, LOAD_TPL refused during a
+tpl             staging writes with wrap, LOAD_TPL, committed reads on
+                consecutive cycles and with random gaps during staging
+                writes, each word checked in the second cycle after its
+                request, LOAD_TPL refused during a
                 job and in the cycle a job starts, swap, reset clears valid
 tpl_stats       TMAX and TSUM against the bench for random, all-zero, all
                 -32,768, 0/1, all 32,767 and small templates with one
@@ -336,7 +344,9 @@ length of 258 cycles and the refusal of LOAD_TPL during it. Whenever the
 scan is over and every committed sample has been written, TMAX and TSUM are
 compared with values computed by the bench from its copy of the buffer.
 The checker ``mdt_reg_chk`` asserts that the scan and a template job never
-read in the same cycle, that LOAD_TPL is never taken during either, and
+read in the same cycle, that LOAD_TPL is never taken during either, that
+``reg_tpl_scan`` is high in every LOAD_TPL access phase, that
+``reg_tpl_rd_data`` changes only two cycles after a read, and
 that the settings never hold CFG_PK_SEP above 63 or CFG_TDC_LAT above
 184.
 

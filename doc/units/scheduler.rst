@@ -110,11 +110,12 @@ TSUM, and holding the job until it ends keeps the template read port to one
 reader. The job still counts N in the backlog while it waits.
 
 The reader issues ``sch_tpl_rd_en`` with addresses 0 to 255 on consecutive
-cycles, takes ``reg_tpl_rd_data`` one cycle later, and pads with zeros up
-to N samples. ``sch_tpl_job`` is high
-from the cycle after the start until the cycle in which the word of address
-255 returns, so LOAD_TPL cannot change the committed buffer during the read.
-The first template sample reaches the lane three cycles after the start.
+cycles, takes ``reg_tpl_rd_data`` two cycles later, and pads with zeros up
+to N samples. ``sch_tpl_job`` is high for 258 cycles, from the cycle after
+the start until the cycle in which the word of address 255 arrives, so
+LOAD_TPL cannot change the committed buffer during the read. The first
+template sample reaches the lane four cycles after the start and the last
+N + 3 cycles after it.
 
 5 Admission and backlog
 =======================
@@ -279,13 +280,17 @@ slow_ends      late ``seq_shots_done`` and late ``hst_rd_done``
 The model checks ``sch_lane_info`` with the first sample of every job. Its
 accepted counts are random 23-bit values, zero and 2^23 - 1 written at
 each frame close, and its register stand-in raises ``reg_tpl_scan`` for 259
-cycles from each load, with TMAX and TSUM random until the scan ends.
+cycles from each load, with TMAX and TSUM random until the scan ends. It
+returns read data only in the second cycle after a request and random
+values otherwise, and the bench checks the read addresses, the 258 cycles of
+``sch_tpl_job`` and the cycle of every template sample.
 
 The bound checker ``mdt_sch_chk`` asserts the state order, one frame
 acquiring at a time, starts only on a FREE and admitted buffer, readouts
 only of a PROC buffer, unchanged snapshot slots while owned or pending,
 joint template samples on every lane, no template job started during the
-scan, the job information of flush, template and data jobs, no backlog
+scan, template read data taken exactly in the second cycle after its
+request, the job information of flush, template and data jobs, no backlog
 underflow, queue bound, and the frame record after all channel records of
 its frame. It takes NUM_LANES, the snapshot width and the job information
 width as parameters. It elaborates with three and four lanes (Verilator
@@ -298,5 +303,11 @@ order, at most one buffer in ACQ or DRAIN, start and admission only on a
 FREE buffer, and unchanged slots while owned. Task ``prove`` uses abc pdr
 and is unbounded. Task ``bmc`` runs to depth 40, and task ``cover``
 reaches both buffers returning to FREE and an overlap of PROC and ACQ.
+With the read data free, it also proves that each lane template sample is
+the word requested three cycles earlier or zero, and that no template job
+starts after a cycle with ``reg_tpl_scan`` high. Cover reaches a template
+sample with non-zero data. That reads occur only during ``sch_tpl_job`` is
+checked in simulation only, because the unbounded proof of it did not
+finish in ten minutes.
 The readout-only-of-PROC property depends on ``hst_rd_done`` and the
 lanes, so it is checked in simulation only.

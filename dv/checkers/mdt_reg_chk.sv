@@ -23,6 +23,7 @@ module mdt_reg_chk #(
     input logic        reg_ring_cfg_wr,
     input logic        sch_tpl_job,
     input logic        sch_tpl_rd_en,
+    input logic [15:0] reg_tpl_rd_data,
     input logic        reg_scan_busy,
     input logic        reg_scan_rd,
     input logic        reg_tpl_scan,
@@ -43,6 +44,8 @@ module mdt_reg_chk #(
     input logic [ 5:0] reg_irq_enable,
     input logic        irq
 );
+
+  `include "mdt_defs.vh"
 
   // --------------------------------------------------------------------------
   // APB4 slave
@@ -124,6 +127,14 @@ module mdt_reg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) reg_scan_busy |-> reg_tpl_scan)
   else $error("TEST FAILED: reg_tpl_scan low during the statistics scan");
 
+  // The flag is taken from the setup phase, so it must still cover the
+  // access phase of every LOAD_TPL write
+  a_scan_load_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && pready && pwrite && paddr == MDT_ADDR_CMD && pstrb[0]
+      && pwdata[MDT_CMD_LOAD_TPL]) |-> reg_tpl_scan)
+  else $error("TEST FAILED: reg_tpl_scan low in the access phase of LOAD_TPL");
+
   a_scan_length :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       reg_scan_busy
@@ -135,6 +146,19 @@ module mdt_reg_chk #(
       !sch_running && !sch_busy && !wr_busy
   ))
   else $error("TEST FAILED: ring settings changed while busy");
+
+  // --------------------------------------------------------------------------
+  // Template read data
+  // --------------------------------------------------------------------------
+  a_tpl_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
+      reg_tpl_rd_data
+  ) |-> $past(
+      sch_tpl_rd_en, 2
+  ))
+  else $error("TEST FAILED: reg_tpl_rd_data changed other than two cycles after a read");
 
   // --------------------------------------------------------------------------
   // Settings never hold an illegal value
@@ -184,6 +208,7 @@ bind mdt_reg mdt_reg_chk #(
     .reg_ring_cfg_wr(reg_ring_cfg_wr),
     .sch_tpl_job    (sch_tpl_job),
     .sch_tpl_rd_en  (sch_tpl_rd_en),
+    .reg_tpl_rd_data(reg_tpl_rd_data),
     .reg_scan_busy  (reg_scan_busy),
     .reg_scan_rd    (reg_scan_rd),
     .reg_tpl_scan   (reg_tpl_scan),

@@ -19,6 +19,7 @@ module mdt_sch_chk #(
     input logic [        NUM_LANES-1:0] rd_start,
     input logic [        NUM_LANES-1:0] rd_buf,
     input logic                         tpl_rd_en,
+    input logic                         tpl_use,
     input logic                         tpl_job,
     input logic [        NUM_LANES-1:0] lane_valid,
     input logic [     NUM_LANES*10-1:0] lane_sb,
@@ -190,6 +191,19 @@ module mdt_sch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tpl_rd_en |-> tpl_job)
   else $error("template read outside a template job");
 
+  // reg_tpl_rd_data is registered in the register block and is valid only
+  // in the second cycle after its read request
+  logic [1:0] tpl_rd_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tpl_rd_prev <= 2'b00;
+    else tpl_rd_prev <= {tpl_rd_prev[0], tpl_rd_en};
+  end
+
+  a_tpl_data_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) tpl_use == tpl_rd_prev[1])
+  else $error("template read data taken %s the cycle it is valid", tpl_use ? "outside" : "not in");
+
   a_single_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(push_frame && push_tpl))
   else $error("frame and template pushes in one cycle");
@@ -295,6 +309,7 @@ bind mdt_sch mdt_sch_chk #(
     .rd_start       (sch_rd_start),
     .rd_buf         (sch_rd_buf),
     .tpl_rd_en      (sch_tpl_rd_en),
+    .tpl_use        (sch_tpl_read_s2),
     .tpl_job        (sch_tpl_job),
     .lane_valid     (sch_lane_valid),
     .lane_sb        (sch_lane_sb),

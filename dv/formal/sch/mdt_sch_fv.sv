@@ -16,6 +16,7 @@ module mdt_sch_fv (
     tpl_load,
     tpl_valid,
     tpl_scan,
+    tpl_rd_data,
     sweep_busy,
     drained,
     rd_valid,
@@ -49,6 +50,7 @@ module mdt_sch_fv (
   input logic tpl_load;
   input logic tpl_valid;
   input logic tpl_scan;
+  input logic [MDT_TPL_W-1:0] tpl_rd_data;
   input logic sweep_busy;
   input logic [1:0] drained;
   input logic [NL-1:0] rd_valid;
@@ -126,7 +128,7 @@ module mdt_sch_fv (
       .reg_stop          (stop),
       .reg_tpl_load      (tpl_load),
       .reg_tpl_valid     (tpl_valid),
-      .reg_tpl_rd_data   (16'd0),
+      .reg_tpl_rd_data   (tpl_rd_data),
       .hst_sweep_busy    (sweep_busy),
       .hst_drained       (drained),
       .hst_rd_valid      (rd_valid),
@@ -241,6 +243,54 @@ module mdt_sch_fv (
         c_free1 : cover (state1 == MDT_BUF_FREE && state_prev[5:3] == MDT_BUF_PROC);
         c_overlap : cover (state0 == MDT_BUF_PROC && state1 == MDT_BUF_ACQ);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Template read port
+  // ==========================================================================
+  // The read data is free except in the second cycle after a request, and a
+  // lane takes a template sample one cycle after the scheduler does
+  logic [2:0] tpl_rd_prev;
+  logic [MDT_TPL_W-1:0] tpl_data_prev;
+  logic tpl_job_prev;
+  logic tpl_scan_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tpl_rd_prev   <= 3'b000;
+      tpl_data_prev <= {MDT_TPL_W{1'b0}};
+      tpl_job_prev  <= 1'b0;
+      tpl_scan_prev <= 1'b0;
+    end else begin
+      tpl_rd_prev   <= {tpl_rd_prev[1:0], sch_tpl_rd_en};
+      tpl_data_prev <= tpl_rd_data;
+      tpl_job_prev  <= sch_tpl_job;
+      tpl_scan_prev <= tpl_scan;
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_tpl_lane
+      wire lane_tpl = sch_lane_valid[lane] &&
+          (sch_lane_sb[lane*MDT_SB_W+MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL);
+      wire [MDT_PIL_W-1:0] lane_data = sch_lane_data[lane*MDT_PIL_W+:MDT_PIL_W];
+
+      // A template sample is the word of the request three cycles earlier,
+      // or zero padding when there was none
+      always @(*) begin
+        if (rst_n && lane_tpl) begin
+          a_tpl_sample : assert (lane_data == (tpl_rd_prev[2] ? tpl_data_prev : {MDT_PIL_W{1'b0}}));
+          c_tpl_sample : cover (tpl_rd_prev[2] && tpl_data_prev != {MDT_PIL_W{1'b0}});
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n) begin
+      if (prev_valid && sch_tpl_job && !tpl_job_prev) a_tpl_start : assert (!tpl_scan_prev);
     end
   end
 

@@ -941,21 +941,28 @@ module tb_reg;
     while (reg_tpl_scan) @(negedge clk);
   endtask
 
+  // Requests on consecutive cycles for a full pass, else with random gaps.
+  // Each word is checked in the second cycle after its request.
   task automatic read_committed(input int count);
-    for (int i = 0; i < count; i++) begin
-      int addr = (count == 256) ? i : $urandom_range(0, 255);
+    bit pipe_valid [2] = '{0, 0};
+    int pipe_addr  [2];
+    int issued = 0;
+    while (issued < count || pipe_valid[0] || pipe_valid[1]) begin
       @(negedge clk);
-      sch_tpl_rd_en   = 1'b1;
-      sch_tpl_rd_addr = 8'(addr);
-      @(negedge clk);
-      sch_tpl_rd_en = 1'b0;
-      if (reg_tpl_rd_data !== m_tpl_buf[m_tpl_commit][addr])
+      if (pipe_valid[1] && reg_tpl_rd_data !== m_tpl_buf[m_tpl_commit][pipe_addr[1]])
         fail($sformatf(
              "committed sample %0d: 0x%0h, expected 0x%0h",
-             addr,
+             pipe_addr[1],
              reg_tpl_rd_data,
-             m_tpl_buf[m_tpl_commit][addr]
+             m_tpl_buf[m_tpl_commit][pipe_addr[1]]
              ));
+      pipe_valid[1] = pipe_valid[0];
+      pipe_addr[1] = pipe_addr[0];
+      pipe_valid[0] = (issued < count) && (count == 256 || $urandom_range(0, 3) != 0);
+      pipe_addr[0] = (count == 256) ? issued : $urandom_range(0, 255);
+      sch_tpl_rd_en = pipe_valid[0];
+      sch_tpl_rd_addr = 8'(pipe_addr[0]);
+      if (pipe_valid[0]) issued++;
     end
   endtask
 

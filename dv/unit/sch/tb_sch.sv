@@ -234,10 +234,82 @@ module tb_sch;
   logic [15:0] tpl_capture[256];
   int tpl_loads_refused;
 
+  // Read data is valid only in the second cycle after the request, and
+  // random in every other cycle
+  logic tpl_rd_s1;
+  logic [15:0] tpl_word_s1;
+
   always @(posedge clk) begin
+    tpl_rd_s1 <= sch_tpl_rd_en;
     if (sch_tpl_rd_en) begin
-      reg_tpl_rd_data <= tpl_mem[tpl_commit][sch_tpl_rd_addr];
+      tpl_word_s1 <= tpl_mem[tpl_commit][sch_tpl_rd_addr];
       tpl_capture[sch_tpl_rd_addr] <= tpl_mem[tpl_commit][sch_tpl_rd_addr];
+    end
+    reg_tpl_rd_data <= tpl_rd_s1 ? tpl_word_s1 : 16'($urandom);
+  end
+
+  // Template job timing, counted from the start cycle (the one before
+  // sch_tpl_job rises): 256 reads on consecutive cycles from the next one,
+  // N joint lane samples on consecutive cycles from the fourth, and
+  // sch_tpl_job high for 258 cycles, until the word of address 255 is in
+  localparam int TPL_FIRST_SAMPLE = 4;
+  localparam int TPL_JOB_CYCLES = 258;
+
+  logic tpl_job_prev;
+  bit tpl_timed;
+  longint tpl_start;
+  int tpl_reads;
+  int tpl_samples;
+  int tpl_jobs_timed = 0;
+  int tpl_last_len;
+  int tpl_last_span;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tpl_job_prev = 1'b0;
+      tpl_timed    = 0;
+    end else begin
+      if (sch_tpl_job && !tpl_job_prev) begin
+        tpl_timed   = 1;
+        tpl_start   = cycle - 1;
+        tpl_reads   = 0;
+        tpl_samples = 0;
+      end
+      if (tpl_timed) begin
+        if (sch_tpl_rd_en) begin
+          if (cycle != tpl_start + 1 + tpl_reads || sch_tpl_rd_addr != 8'(tpl_reads))
+            fail($sformatf(
+                 "template read %0d at +%0d, address %0d",
+                 tpl_reads,
+                 cycle - tpl_start,
+                 sch_tpl_rd_addr
+                 ));
+          tpl_reads++;
+        end
+        if (!sch_tpl_job && tpl_job_prev && cycle != tpl_start + 1 + TPL_JOB_CYCLES)
+          fail(
+              $sformatf(
+              "sch_tpl_job high for %0d cycles, expected %0d", cycle - tpl_start - 1, TPL_JOB_CYCLES
+              ));
+        if (sch_lane_valid[0] && sch_lane_sb[MDT_SB_JOB_LSB+:2] == MDT_JOB_TPL) begin
+          if (cycle != tpl_start + TPL_FIRST_SAMPLE + tpl_samples)
+            fail($sformatf(
+                 "template sample %0d at +%0d, expected +%0d",
+                 tpl_samples,
+                 cycle - tpl_start,
+                 TPL_FIRST_SAMPLE + tpl_samples
+                 ));
+          tpl_samples++;
+          if (sch_lane_sb[MDT_SB_LAST]) begin
+            if (tpl_reads != 256) fail($sformatf("%0d template reads in a job", tpl_reads));
+            tpl_timed = 0;
+            tpl_jobs_timed++;
+            tpl_last_len  = tpl_samples;
+            tpl_last_span = int'(cycle - tpl_start);
+          end
+        end
+      end
+      tpl_job_prev = sch_tpl_job;
     end
   end
 
@@ -1732,6 +1804,14 @@ module tb_sch;
         "%s: %0d frame records, %0d template jobs, %0d NOTPL frames, %0d stalled frames, %0d refused loads, %0d cycles",
         test_name, count_records, count_tpl_jobs, count_notpl, count_stalled_frames,
         tpl_loads_refused, cycle);
+    if (tpl_jobs_timed != 0)
+      $display(
+          "template job timing: %0d jobs, last N = %0d, first sample +%0d, last sample +%0d cycles from the start",
+          tpl_jobs_timed,
+          tpl_last_len,
+          TPL_FIRST_SAMPLE,
+          tpl_last_span
+      );
     $display("TEST PASSED");
     $finish;
   end
