@@ -31,6 +31,9 @@ VL_BUILD_FLAGS := --main --exe --timing --assert -j $(JOBS) --output-groups 0 \
 VL_OPT         := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_RUN_FLAGS   := +verilator+rand+reset+2
 
+# Recipes that run a make or a script with + only print under make -n
+DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))
+
 # Without a job server from the caller, each make below gets -j JOBS
 MAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 
@@ -73,7 +76,11 @@ KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 all: lint test elab
 
 help:
-	@echo "make lint | test | elab | test-<bench> | run-<bench>.<case> | list"
+	@echo "make lint | elab | test | check | list"
+	@echo "make test-<bench> | bench-<bench> | run-<bench>.<case>"
+	@echo "make coverage | coverage-report | mutants | formal | sdf-sqnr | top-latency"
+	@echo "make synth | synth-report | sta | mul-study | pnr | pnr-report | gls (outside CI)"
+	@echo "benches: $(BENCHES)"
 
 list:
 	@for t in $(TESTS); do echo $$t; done
@@ -115,7 +122,7 @@ lint: $(TOP_F)
 
 elab: $(TOP_F)
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl > /dev/null 2>&1; \
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl > /dev/null 2>&1; \
 	  rc=$$?; tail -20 $(BUILD)/elab/yosys.log; \
 	  if [ $$rc -ne 0 ] || ! grep -q 'ELAB CLEAN' $(BUILD)/elab/yosys.log; then \
 	    echo "ELAB FAIL"; exit 1; else echo "ELAB PASS"; fi
@@ -129,9 +136,9 @@ $(BUILD)/$(1)/V$$($(1)_TOP): $$($(1)_SRCS) $$(wildcard $(RTL_INC)/*.vh) $$($(1)_
 	$(VERILATOR) $(VL_BUILD_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
 	  -Mdir $(BUILD)/$(1)/obj -o ../V$$($(1)_TOP) $(COMMON_CHK) $$($(1)_SRCS) \
 	  > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
-	+@( $$(call VL_COMPILE,$(BUILD)/$(1),V$$($(1)_TOP),$(filter $(1),$(TB_O0_BENCHES))) ) \
+	+@$(if $(DRY_RUN),echo "compile of V$$($(1)_TOP) in $(BUILD)/$(1)/obj",( $$(call VL_COMPILE,$(BUILD)/$(1),V$$($(1)_TOP),$(filter $(1),$(TB_O0_BENCHES))) ) \
 	  >> $(BUILD)/$(1)/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+	  || (tail -40 $(BUILD)/$(1)/build.log; exit 1))
 
 bench-$(1): $(BUILD)/$(1)/V$$($(1)_TOP)
 
@@ -159,13 +166,13 @@ CASE_ORDER = $(filter $(TESTS),$(SLOW_CASES)) $(filter-out $(SLOW_CASES),$(TESTS
 test:
 	@rm -rf $(BUILD)/results
 	+@$(MAKE) --no-print-directory $(MAKE_JOBS) -k $(addprefix case-,$(CASE_ORDER)); \
-	  scripts/run_tests.sh --tally $(BUILD) $(TESTS)
+	  $(if $(DRY_RUN),echo scripts/run_tests.sh --tally $(BUILD) ...,scripts/run_tests.sh --tally $(BUILD) $(TESTS))
 
 check:
 	@BUILD=$(BUILD) scripts/check_all.sh
 
 mutants:
-	+@scripts/mutants.sh run $(BUILD)
+	+@$(if $(DRY_RUN),echo "scripts/mutants.sh run $(BUILD)",scripts/mutants.sh run $(BUILD))
 
 # ----------------------------------------------------------------------------
 # Formal proofs
@@ -183,7 +190,7 @@ formal: formal-hst formal-sch formal-pil
 # ----------------------------------------------------------------------------
 # Flow (outside CI)
 # ----------------------------------------------------------------------------
-FLOW_DIR ?= $(or $(TMPDIR),/tmp)/mdt_flow
+FLOW_DIR ?= $(or $(TMPDIR),$(abspath $(BUILD)))/mdt_flow
 
 synth: $(TOP_F)
 	mkdir -p $(FLOW_DIR)

@@ -27,6 +27,10 @@ Function                  Result
 ``lm_pulse_weights``      W1, W2 and length 16 of the snapshot coefficients
 ``lm_template_job``       template spectrum as stored by ``mdt_xsp``, the
                           template saturation flag, W1, W2 and L
+``lm_data_bound``         sum bound S of a data job from the accepted count
+                          and the early shots
+``lm_data_plan``          forward and inverse masks, product shift and gain
+                          of a CODED data job, with AUTO set or clear
 ``lm_ffw``                forward transform of one job, stream order
 ``lm_xsp``                spectrum product of one data job
 ``lm_fiv``                inverse transform, natural order
@@ -70,37 +74,58 @@ fir              40 jobs with random coefficients, data and shifts, exact
 ffw              random, signed and constant blocks at every size, spectrum
                  within 8 LSB (rms 2 LSB) of the DFT, inverse within 8 LSB
                  of the float IDFT, asat on an unscaled full-scale block
-sqnr             256-chip random binary template, three full-scale random
+sqnr             256-chip random binary template, five full-scale random
                  histograms per size, correlation SQNR at least 55 dB with
-                 the reset schedules
+                 the plan of each job, no saturation on constant
+                 full-scale and single-bin worst cases
 peak_rules       separation, tie, plateau, first four, edges, dead-bin
                  window, CODED lag limit, NOTPL and NOBG records, field
                  packing, thresholds against the float formula
 peak_pulse       48 PULSE channels, ranges within 1/16 bin of the float64
                  parabolic vertex on 99 % of echoes with float SNR >= 10
 peak_coded       the same for 48 CODED channels
+lowcount         N = 2,048, 400 shots, ambient 0.01 photons a bin and shot,
+                 one 50-photon echo, seven-pulse and one-chip codes in both
+                 modes with 12 channels each, CODED ranges within 1/16 bin
+                 on 99 % of echoes with float SNR >= 10
 snapshot         settings round trip through the snapshot bus
 ================ ==============================================================
 
-The following table gives the figures measured by ``make test-lmodel``.
+The following table gives the figures measured by ``make test-lmodel`` at
+commit fc947cd. Every case passed.
 
 ==================================== ==========================================
 Figure                               Value
 ==================================== ==========================================
 Coates worst error, S = 4,095        1.0649 LSB at h = 437, D - h = 259
-SQNR, worst of three, 256 points     73.8 dB
-SQNR, worst of three, 512 points     69.1 dB
-SQNR, worst of three, 1,024 points   71.4 dB
-SQNR, worst of three, 2,048 points   64.7 dB
-PULSE ranges beyond 1/16 bin         0 of 175
-CODED ranges beyond 1/16 bin         6 of 146 (4.1 %), target 1 %
+SQNR, worst of five, 256 points      80.0 dB
+SQNR, worst of five, 512 points      75.5 dB
+SQNR, worst of five, 1,024 points    72.3 dB
+SQNR, worst of five, 2,048 points    70.0 dB
+PULSE ranges beyond 1/16 bin         0 of 168
+CODED ranges beyond 1/16 bin         0 of 150
+low-count ranges beyond 1/16 bin     0 of 7
 ==================================== ==========================================
 
-The peak cases choose their settings the way firmware would: the smallest
-FIR shift, or the fewest forward halvings and the smallest product shift,
-that leave the channel free of arithmetic saturation. The thresholds use the
-model's own background, so the float side of the peak cases checks the
-threshold arithmetic and the ranges, not the background estimate.
+The following table gives the ``lowcount`` figures of the same run per code
+and mode. SQNR is that of the chain against the float correlation, and an
+echo counts as found when a reported lag lies within 2 bins of it.
+
+==================== ============ ========= ========== ============ =========
+Code                 Mode         SQNR      SQNR       Echo found   Ranges
+                                  worst     mean                    checked
+==================== ============ ========= ========== ============ =========
+seven pulses         MULTI_EVENT  60.8 dB   61.8 dB    6 of 12      0
+seven pulses         FIRST_PHOTON 73.4 dB   73.7 dB    0 of 12      0
+one chip             MULTI_EVENT  49.7 dB   50.3 dB    12 of 12     7
+one chip             FIRST_PHOTON 78.3 dB   78.8 dB    9 of 12      0
+==================== ============ ========= ========== ============ =========
+
+The PULSE peak cases take the smallest FIR shift that leaves the channel
+free of arithmetic saturation, the way firmware would. The CODED cases use
+the per-job scaling with AUTO set. The thresholds use the model's own
+background, so the float side of the peak cases checks the threshold
+arithmetic and the ranges, not the background estimate.
 
 3 Lane against model
 ====================
@@ -110,37 +135,41 @@ with a hand-built lane stream and compares every record bit-exactly with
 ``lm_channel``. Each frame writes its snapshot slot, sends a template job
 when a CODED frame needs one, one data job per channel and the flush job. A
 slot is rewritten only after every record of the frame that last used it has
-arrived. The cases are ``pulse`` (eight frames, all sizes, both pile-up
-modes), ``coded`` (the same in CODED mode) and ``mixed`` (PULSE, NOTPL and
-CODED frames interleaved, 20 % input gaps). The ASAT flag of a NOTPL record
-is not compared (case Q1 below). The plusarg ``+trace`` prints the first and
-last sample of every job.
+arrived. The ASAT flag of a NOTPL record is not compared (case Q1 below).
+The plusarg ``+trace`` prints the first and last sample of every job.
 
-The following table gives the results of ``make test-lvm`` on the current
-RTL. Every record arrived, in the expected number and order, and no bound
-checker fired.
+The following table lists the cases.
 
-====== ======= ========== ====================================================
-Case   Records Mismatches Fields that differ
-====== ======= ========== ====================================================
-pulse  96      96         snr only
-coded  64      64         snr only
-mixed  50      47         snr, and the echo lags of one FIRST_PHOTON channel
-                          with early shots
-====== ======= ========== ====================================================
+======== =====================================================================
+Case     Frames
+======== =====================================================================
+pulse    eight PULSE frames, every size in both pile-up modes
+coded    the same in CODED mode
+mixed    seven PULSE, NOTPL and CODED frames interleaved, 20 % input gaps
+auto     seven CODED frames at N = 1,024 with AUTO toggled and the masks and
+         peak settings changed, a template job wherever the stored spectrum
+         is stale, 10 % input gaps
+random   16 frames of random size, mode and settings on random channels,
+         new template samples every fifth frame, 15 % input gaps
+select   spikes on a dark background that leave more than four maxima,
+         in PULSE frames at 256 and 1,024 points, a FIRST_PHOTON frame and
+         a CODED frame at 512 points
+======== =====================================================================
 
-Type, channel, index, flags, frame, range and amplitude agree bit for bit in
-the pulse and coded cases, so the pile-up correction, the filter, the three
-transforms and the detection agree with the model at every size. The snr
-field of the lane is about a quarter of the value of the Peak Detection
-datasheet, section 3.8 (model 42,499, lane 10,622 for c0 = 1,756 in frame 0,
-channel 0 of the pulse case; the ratio is 4.001 on every record). In the
-mixed case, frame 0, channel 6 (PULSE, FIRST_PHOTON, N = 512, S = 1,500,
-156 early shots) the model reports echoes at ranges 1,184 and 2,816 with
-amplitudes 38 and 30, and the lane reports 5,888 and 7,612 with amplitudes
-73 and 120, so the lane threshold of that channel is higher than the
-datasheet value. The three cases are known failures until the lane is
-fixed.
+The following table gives the results of ``make test-lvm`` at commit
+fc947cd. Every record arrived, in the expected number and order, and no
+bound checker fired.
+
+======== ======= ==========
+Case     Records Mismatches
+======== ======= ==========
+pulse    52      0
+coded    60      0
+mixed    36      0
+auto     45      0
+random   148     0
+select   40      0
+======== ======= ==========
 
 4 Datasheet questions
 =====================
@@ -188,16 +217,14 @@ Q5. FIR asat of the sample that saturates.
 5 Known issues and weaknesses
 =============================
 
-``lvm.pulse``, ``lvm.coded`` and ``lvm.mixed`` fail on the mismatches of
-section 3.
+No NumPy cross-check of the model was written. The float64 references are
+real-valued SystemVerilog in the bench.
 
-``lmodel.peak_coded`` fails its target. With realistic counts (a few tens
-of counts a bin with echoes of a few hundred) the CODED chain reaches only
-37 to 61 dB against the float correlation after gain tuning, and 6 of 146
-echoes at float SNR 10 or more land more than 1/16 bin from the float
-vertex. The Transforms datasheet reports the same limitation for low-count
-histograms. The case is a known failure. No NumPy cross-check of the model was written;
-the float64 references are real-valued SystemVerilog in the bench.
+The ``lowcount`` case judges the range of every echo that is reported at
+float SNR 10 or more, which were only 7 in the run of section 2. It does
+not require the echo to be found. With the seven-pulse code the 50-photon
+echo was found in 6 of 12 MULTI_EVENT channels and in none of the 12
+FIRST_PHOTON channels.
 
 The float side of the peak cases uses the model's background and the
 model's choice of lag. A wrong background or a missed maximum is caught by

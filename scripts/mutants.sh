@@ -83,6 +83,18 @@ draw() {
     done
 }
 
+# Copy of the source tree into $1. Outside a git checkout (an archive)
+# every file is copied except the build folder $2 and the build_* folders.
+copy_tree() {
+  local work=$1 build=$2 files
+  if files=$(git ls-files 2> /dev/null) && [ -n "$files" ]; then
+    printf '%s\n' "$files" | tar -cf - -T - | tar -xf - -C "$work"
+  else
+    tar -cf - --exclude="./$(realpath -m --relative-to=. "$build")" \
+      --exclude=./build --exclude='./build_*' . | tar -xf - -C "$work"
+  fi
+}
+
 run_one() {
   local row=$1 build=$2
   IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
@@ -90,7 +102,7 @@ run_one() {
   local begin=$SECONDS
   rm -rf "$work"
   mkdir -p "$work"
-  git ls-files | tar -cf - -T - | tar -xf - -C "$work"
+  copy_tree "$work" "$build"
   if [ "$(sed -n "${line_no}p" "$work/$file")" != "$old_text" ]; then
     echo "ERROR $id $file:$line_no line changed since the draw"
     return
@@ -119,7 +131,7 @@ run() {
   local build=$1
   mkdir -p "$build/mutants"
   [ -f "$table" ] || { echo "no mutant table"; echo "mutants: 0 killed, 1 survived"; exit 1; }
-  export -f run_one
+  export -f copy_tree run_one
   # Rows with a status (equivalent or retired) are reported, not run
   grep -v '^#' "$table" | while IFS= read -r row; do
     unit=$(echo "$row" | cut -f2)

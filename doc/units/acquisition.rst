@@ -253,9 +253,11 @@ fire to ``seq_shot_timeout``                     1,024 cycles  ``make test-seq``
                                                                (seq.timeout)
 ================================================ ============= ========================
 
-The clock target of 80 MHz in IHP SG13G2 has not been checked by synthesis
-of these units. The deepest paths by construction are the 17-bit remainder
-add and the per-channel 16-bit counters.
+The 80 MHz target is checked for the whole block before placement by
+``make sta`` (Synthesis and Timing document, section 3). ``mdt_seq`` meets
+it after layout (Layout document, section 6). ``mdt_tdc`` has not been laid
+out yet. The deepest paths by construction are the 17-bit remainder add and
+the per-channel 16-bit counters.
 
 6 Verification
 ==============
