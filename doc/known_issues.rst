@@ -78,8 +78,6 @@ that are not failures of a stated target.
   cells per transform pair). ``mdt_xsp`` reads a job's completed product
   shift in the first cycle it is available, so a pipeline stage added
   there breaks the hand-over.
-- ``reg_tpl_scan`` depends combinationally on PSEL and PENABLE, so an APB
-  input path reaches the scheduler's template start in the same cycle.
 - A TDC whose lone last-of-shot comes more than 1,024 cycles late on two
   shots in a row gets the second one taken as owed for the following shot,
   which then closes early. A last-of-shot in the fire cycle that is not
@@ -92,10 +90,19 @@ that are not failures of a stated target.
 - Hold is not met with ideal clocks before placement (``make sta``: worst
   -0.524 ns at the fast corner, at SRAM data-in pins); it is left to the
   repair after clock-tree synthesis.
-- The TDC contract checker of the top-level testbench samples
-  ``laser_fire`` from the first clock edge. With Verilator's random initial
-  values the reset synchronizer's output can start low, so the units see
-  no falling reset edge and keep random values until that edge. The
-  gate-level testbench stopped at the first fire in 18 of 61 seeds for
-  this reason until its checker ignored fires during reset. The top-level
-  bench starts the same way and was not run with seeds other than 1 and 2.
+- The block's flops keep their random initial values up to the first rising
+  edge in reset when the reset synchronizer's output starts low, so no check
+  of the top-level testbench looks at that edge. Its TDC contract checker
+  ignores fires while the block is in reset (``rst_n`` low and the first two
+  edges after it rises), and the reset assertions of ``mdt_apb_chk``,
+  ``mdt_reg_chk`` and ``mdt_wr_chk`` keep the previous edge's reset in a
+  flag that starts at 0 instead of using ``$past``, whose register starts
+  from a random value. With these changes the top-level cases passed with
+  seeds 3 to 6 except the listed known failures. CI runs seeds 1 and 2.
+- The register block accepts every CFG_BINS size whatever ``MAX_BINS`` is,
+  and CFG_BINS resets to 2,048. A reduced build must be given frame sizes
+  up to ``MAX_BINS`` only. A bound checker of the transforms flags a larger
+  frame in simulation.
+- The ASAT flag of a NOTPL record depends on template spectrum RAM that
+  reset leaves undefined. The specification gives no rule for it, and the
+  testbenches do not compare it.

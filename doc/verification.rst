@@ -105,7 +105,21 @@ event latency window       contract checker
 one last-of-shot per shot, contract checker
 no event outside a shot
 rate and burst limit       contract checker
+no fire from reset until   top testbench
+RUN and the end of the
+sweep
 ========================== =====================================================
+
+The contract checker ignores a fire while the block is in reset. Flops and
+memories start from random values, and when the reset synchronizer's output
+starts low the units see no falling reset edge, so they keep those values
+up to the first rising edge in reset and ``laser_fire`` can be high on it.
+The top-level testbench takes the block to be in reset while ``rst_n`` is
+low and on the first two rising edges after it rises, where section 3 of the
+Interface Specification still holds it in reset. The gate-level testbench
+uses ``rst_n`` alone. The top-level testbench prints a fire on the first
+edge in reset (``RESET-FIRE``) and fails on a fire on any later edge before
+RUN or the end of the sweep (section 6).
 
 2.2 APB4
 --------
@@ -195,9 +209,9 @@ settings and the records read from the ring. It rebuilds each histogram
 with the acceptance rules, applies -S ln(1 - h/D), filters with
 ``scipy.signal.correlate`` (PULSE) or correlates circularly with
 ``numpy.fft`` (CODED), finds the background as the lower median of the
-segment sums, and selects local maxima with the threshold G (b W1 + k
-sigma), the separation rule and the four-echo limit of the Peak Detection
-datasheet. sigma is the Poisson deviation of the U12.4 data, whose variance
+segment sums, and selects local maxima with the threshold and detection
+floor of the Interface Specification, section 9.2, the separation rule and
+the four-echo limit of the Peak Detection datasheet. sigma is the Poisson deviation of the U12.4 data, whose variance
 is 16 times its mean, scaled by S / D_s. Ranges are refined by parabolic
 interpolation.
 
@@ -250,8 +264,7 @@ latency       bounds of 21,500 and 6,000 cycles, an excess caught; the         p
 The results are from ``make test-dvself``.
 
 Note that ``float_model`` sets the model's mean and sigma exponent offsets
-to the values of open point 1 (section 8). With the Peak Detection datasheet
-as written, the model reports noise maxima and the comparison fails.
+to 0, so the thresholds are those of the Peak Detection datasheet.
 
 6 Top-Level Cases
 =================
@@ -365,6 +378,17 @@ tpl_busy_1024              TPL_DATA writes and LOAD_TPL during the
                            template job: PSLVERR, TPL_INDEX kept, the frame
                            uses the old template; LOAD_TPL afterwards: the
                            next frame takes the new template
+coded_stop_2048            coded_2048 settings and template (40 shots,
+                           2,048 bins). STOP after the first fire of the
+                           first frame, with its template job still
+                           running (STATUS.TPL_JOB read high after the
+                           STOP): that frame alone, with all its shots.
+                           RUN with the same settings: two frames and no
+                           template job. CFG_BINS 512 and RUN, STOP as soon
+                           as STATUS.TPL_JOB is seen high: the prepared
+                           frame runs whole. Two template jobs seen and
+                           required by the stale-spectrum rule; every
+                           record bit-exact
 pulse_first_2048_floor_off pulse_first_2048 with CFG_PK_MIN 0 (floor off),
                            bit-exact only
 regs_limits                reset values of CFG_SCALE_FWD (0xDFF) and
@@ -514,13 +538,27 @@ edge. In the reset cases laser_dither and laser_shot_id must also be 0
 after reset. The bench prints these outputs on one line per reset
 (``RESET-OUTPUTS``).
 
+Every case also checks that ``laser_fire`` is low on every edge from the
+first one with ``rst_n`` high until a write of CMD with RUN set has
+completed without PSLVERR and 1,026 edges have passed. Reset returns every
+unit to idle, no frame is prepared before RUN, and a RUN written during the
+sweep takes effect when the sweep ends (Interface Specification, sections 3
+and 6.3). The block leaves reset on edge 2 and sweeps for 1,024 cycles, so
+the first fire can come on edge 1,027 at the earliest. Any CMD write with
+bit 0 set and a nonzero PSTRB that completes without PSLVERR counts as the
+RUN, so the rule never asks for more than the specification. It covers
+edges 1 and 2 after ``rst_n`` rises, which the checks above leave out. The
+first edge in reset is left out because of the random initial state
+(section 2.1).
+
 Every case runs with ``+verilator+rand+reset+2``, so every flop and memory
 without a reset starts from a random value drawn from the seed, and
 ``SEEDS="1 2"`` runs it with seeds 1 and 2 (``scripts/run_tests.sh``, as in
-``make check``). The stimulus seeds are fixed in the cases, so the two runs
-differ only in the initial state. In the run of section 6.1 the
-``RESET-OUTPUTS`` lines of the two seeds were identical in every case, so
-no control output after reset depended on the random initial state.
+``make check``). The stimulus seeds are fixed in the cases, so the runs of
+one case differ only in the initial state. In the runs of section 6.1 with
+seeds 3 to 6 the ``RESET-OUTPUTS`` lines of all four seeds were identical in
+every case, so no control output after reset depended on the random initial
+state.
 
 The following table gives the ports during the 1,024-cycle sweep, as
 section 3 of the Interface Specification states them or implies them, and
@@ -563,85 +601,172 @@ the file list ``rtl/mdt_top.f``.
 6.1 Results
 -----------
 
-The following table gives the results of ``make test-top`` on the design
-with the per-job schedule, the detection floor and the separation rule,
-against the reference model of the same revision. Every record of every case
-was bit-exact with the model, so each failure is a float range comparison,
-or the latency of dark_tail_512. The
-time is the simulator's wall time of one case on a shared machine, which a
-case that fails does not print. A failing case stays in the list with its
-reason.
+The following table gives the results of ``make test-top`` with seeds 3, 4,
+5 and 6 of the random initial state, on the RTL of commit 590c61c. Later
+commits change the register block, the scheduler and the RAM macro
+wrappers, and their top-level cases were run with seeds 1 and 2 (``make
+check``). Seeds 3 to 6 ran in one run with three
+cases at a time (``TEST_JOBS=3``). Seed 6 stopped on the first edge of every
+case in that run (section 6.2) and was run again on its own, on a second
+build of the bench with the reset assertions of section 6.2. Every case had
+the same result with all four seeds. Every record of every case was
+bit-exact with the model, so each failure is a float range comparison, or
+the latency of dark_tail_512, and the float figures and latencies were the
+same with every seed. Wall is the simulator's wall time of seed 3 and CPU
+its CPU time. The machine was shared with other simulations and a layout
+run (load average 10 to 37 on 8 cores), so the CPU time is the nearer
+figure for an idle machine. A case that fails prints neither. A failing
+case stays in the list with its reason.
 
-========================== ======== ====== ============================================
-Case                       Result   Time   Note
-========================== ======== ====== ============================================
-pulse_multi_2048           pass     26 s   float ranges 26 of 26
-pulse_multi_512            pass     30 s   float ranges 56 of 56
-pulse_first_2048           pass     34 s   float ranges 92 of 92
-pulse_first_512            pass     41 s   float ranges 131 of 131
-coded_2048                 fail     -      float ranges 21 of 23 (91.3 %), open point 6
-coded_512                  fail     -      float ranges 28 of 34 (82.4 %), open point 6
-rate_burst                 pass     13 s   1,920 events a frame, none lost
-dark_last_2048             pass     22 s   largest latency 21,166 cycles (limit 21,500)
-dark_last_512              pass     5 s    largest latency 5,806 cycles (limit 6,000)
-foreign_late_2048          pass     18 s   largest latency 20,768 cycles
-foreign_late_512           pass     11 s   largest latency 5,399 cycles
-stop                       pass     4 s    latency 20,765 cycles
-dark_tail_512              fail     -      latency 7,195 cycles, open point 4
-mode_switch                pass     34 s
-reset_mid                  pass     18 s
-corners_multi              pass     5 s
-corners_first              pass     5 s
-ring_full                  pass     9 s
-coded_short                pass     5 s
-no_template                pass     5 s
-axi_error                  pass     6 s
-shot_timeout               pass     2 s
-pileup                     pass     27 s   CLAMP and NOBG records seen and bit-exact
-saturate_coded             pass     32 s   HSAT, STAT_SAT and ASAT seen and bit-exact
-coded_auto_2048_first      fail     -      float ranges 66 of 68 (97.1 %), open point 6
-coded_auto_1024_multi      fail     -      float ranges 108 of 115 (93.9 %), open point 6
-coded_auto_512_first       fail     -      float ranges 206 of 210 (98.1 %), open point 6
-coded_auto_256_multi       fail     -      float ranges 128 of 131 (97.7 %), open point 6
-coded_auto_1024_graded     pass     20 s   float ranges 181 of 182 (99.5 %)
-coded_mask_2048_multi      pass     15 s
-coded_mask_1024_first      pass     8 s
-coded_mask_512_multi       pass     5 s
-coded_mask_256_first       pass     5 s
-coded_mixed_2048           pass     36 s   no ASAT, bin 0 saturated
-coded_switch_512           pass     14 s   four template jobs seen and required
-coded_first_used_512       pass     5 s    CLAMP and NOBG on the even channels, no ASAT
-tpl_busy_1024              pass     10 s   both LOAD_TPL attempts refused
-pulse_first_2048_floor_off pass     20 s
-regs_limits                pass     1 s
-long_random                pass     94 s   78 frames and 2,054 records bit-exact, 20
-                                           locked changes, 5 templates, 2 restarts,
-                                           3,147 side accesses; 74 s of CPU time
-regs_map                   pass     61 s   64 frames and 1,777 records bit-exact,
-                                           three template jobs for new sizes seen
-                                           and required; 53 s of CPU time
-reset_alone                pass     4 s    sweep seen high on edge 1,025, low on
-                                           edge 1,028
-reset_traffic              pass     5 s    stale response taken and ignored
-reset_first_cycle          pass     3 s    every access done on edge 4, first fire
-                                           on edge 1,033
-tdc_overflow               pass     5 s    62 events lost in 5 frames, every frame
-                                           bit-exact
-tdc_distinct_rate          pass     22 s   none lost one every two cycles or 48 on
-                                           one word, 256 of 2,560 lost back to back
-                                           in the first frame and 192 in each
-                                           later one, every record bit-exact
-========================== ======== ====== ============================================
+========================== ======== ====== ====== =========================================
+Case                       Result   Wall   CPU    Note
+========================== ======== ====== ====== =========================================
+pulse_multi_2048           pass     309 s  65 s   float ranges 26 of 26
+pulse_multi_512            pass     405 s  83 s   float ranges 56 of 56
+pulse_first_2048           pass     466 s  97 s   float ranges 100 of 100
+pulse_first_512            pass     477 s  122 s  float ranges 131 of 131
+coded_2048                 fail     -      -      float ranges 201 of 215 (93.5 %), open
+                                                  point 6
+coded_512                  fail     -      -      float ranges 271 of 282 (96.1 %), open
+                                                  point 6
+rate_burst                 pass     130 s  36 s   1,920 events a frame, none lost
+dark_last_2048             pass     68 s   54 s   largest latency 21,197 cycles (limit
+                                                  21,500)
+dark_last_512              pass     14 s   14 s   largest latency 5,837 cycles (limit
+                                                  6,000)
+foreign_late_2048          pass     57 s   49 s   largest latency 20,799 cycles
+foreign_late_512           pass     26 s   26 s   largest latency 5,430 cycles
+mode_switch                pass     102 s  95 s
+stop                       pass     14 s   13 s   latency 20,796 cycles
+reset_mid                  pass     45 s   44 s
+corners_multi              pass     14 s   14 s
+corners_first              pass     14 s   14 s
+ring_full                  pass     20 s   20 s
+coded_short                pass     20 s   16 s
+no_template                pass     14 s   12 s
+axi_error                  pass     13 s   10 s
+shot_timeout               pass     8 s    7 s
+pileup                     pass     170 s  76 s   CLAMP and NOBG records seen and bit-exact
+saturate_coded             pass     153 s  67 s   HSAT, STAT_SAT and ASAT seen and
+                                                  bit-exact
+dark_tail_512              fail     -      -      latency 7,226 cycles, open point 4
+coded_auto_2048_first      fail     -      -      float ranges 182 of 185 (98.4 %), open
+                                                  point 6
+coded_auto_1024_multi      fail     -      -      float ranges 188 of 192 (97.9 %), open
+                                                  point 6
+coded_auto_512_first       fail     -      -      float ranges 252 of 256 (98.4 %), open
+                                                  point 6
+coded_auto_256_multi       fail     -      -      float ranges 196 of 200 (98.0 %), open
+                                                  point 6
+coded_auto_1024_graded     pass     55 s   39 s   float ranges 191 of 192 (99.5 %)
+coded_mask_2048_multi      pass     42 s   40 s
+coded_mask_1024_first      pass     21 s   21 s
+coded_mask_512_multi       pass     17 s   13 s
+coded_mask_256_first       pass     17 s   13 s
+coded_mixed_2048           pass     160 s  116 s  no ASAT, bin 0 saturated
+coded_switch_512           pass     52 s   36 s   four template jobs seen and required
+coded_first_used_512       pass     17 s   14 s   CLAMP and NOBG on the even channels, no
+                                                  ASAT
+tpl_busy_1024              pass     35 s   26 s   both LOAD_TPL attempts refused
+coded_stop_2048            pass     113 s  75 s   STOP after the first fire with the job
+                                                  running, 5 frames and 287 records
+                                                  bit-exact, two template jobs seen and
+                                                  required
+pulse_first_2048_floor_off pass     93 s   69 s
+regs_limits                pass     1 s    1 s
+long_random                pass     263 s  179 s  78 frames and 2,054 records bit-exact, 20
+                                                  locked changes, 5 templates, 2 restarts,
+                                                  3,147 side accesses
+regs_map                   pass     203 s  135 s  64 frames and 1,777 records bit-exact,
+                                                  three template jobs for new sizes seen
+                                                  and required
+reset_alone                pass     12 s   6 s    sweep seen high on edge 1,025, low on
+                                                  edge 1,028
+reset_traffic              pass     14 s   10 s   stale response taken and ignored
+reset_first_cycle          pass     13 s   8 s    every access done on edge 4, first fire
+                                                  on edge 1,033
+tdc_overflow               pass     19 s   13 s   62 events lost in 5 frames, every frame
+                                                  bit-exact
+tdc_distinct_rate          pass     73 s   46 s   none lost one every two cycles or 48 on
+                                                  one word, 256 of 2,560 lost back to back
+                                                  in the first frame and 192 in each later
+                                                  one, every record bit-exact
+========================== ======== ====== ====== =========================================
 
-``make test-top SEEDS="1 2"`` with three cases at a time gave 39 passed,
-0 failed and 7 listed known failures in 786 s on a shared machine, built
-with the compiler flags that were in use before the check flow's start-up
-code moved to ``-O0`` (section 8.1), and it was not run again with the
-present flags. The rows from long_random on passed alike with both seeds,
-and tdc_distinct_rate lost the same events with both. Their times are the
-wall time of seed 1, and the CPU time is given for the longer ones as the
-figure for an idle machine. The ``RESET-OUTPUTS`` lines of seeds 1 and 2
-were identical in every case.
+The run of seeds 3 to 6 took 4,448 s and counted every case as failed
+except the seven known failures, because of seed 6. With seeds 3 to 5 alone
+every case passed except the seven known failures. The second run of seed 6,
+two cases at a time, gave 40 passed, 0 failed and 7 known failures in
+1,623 s. The last full run with seeds 1 and 2 (``make test-top
+SEEDS="1 2"``) was made before coded_stop_2048 was added and before the
+check flow's start-up code moved to ``-O0`` (section 8.1). It gave 39
+passed, 0 failed and 7 known failures in 786 s. coded_stop_2048 passed with
+seeds 1 and 2 on its own. ``make test-dvself`` passed all 11 cases with
+seeds 1 to 6.
+
+6.2 Random initial state
+------------------------
+
+Two kinds of check failed on the first rising edge for some seeds. When the
+reset synchronizer's output starts low, the block's flops keep their random
+initial values up to that edge (section 2.1). Both now leave that edge out.
+
+1. The TDC contract checker took a random ``laser_fire`` on the first edge
+   as a fire, so the next real fire failed with every shot still open. It
+   now ignores fires while the block is in reset (section 2.1).
+2. The reset assertions of ``mdt_apb_chk`` and ``mdt_reg_chk`` (PREADY low
+   in reset) and of ``mdt_wr_chk`` (AXI valid and ready low in reset) left
+   out the first edge with ``$past(!rst_n)``. The register behind ``$past``
+   starts from a random value, so for some seeds the assertions were
+   enabled on the first edge and failed on a random PREADY, AWVALID,
+   WVALID or BREADY. They now keep the reset of the previous edge in a flag
+   that starts at 0.
+
+The initial state depends on the seed and the build only, so a seed that
+fails on the first edge fails in every case. The following table gives
+regs_limits, whose case starts no frame, with seeds 1 to 40 on the bench
+with item 1 alone and with both items. The two builds also differ in other
+units, so a seed does not give the same initial state in both.
+
+=============== ================================== ===========================
+Build           Seeds failing on the first edge    Seeds with ``RESET-FIRE``
+=============== ================================== ===========================
+item 1          9 of 40 (6, 7, 9, 21, 23, 29, 33,  3 of the 31 that passed
+                35, 40), PREADY or AXI valid or    (5, 12, 16)
+                ready high in reset
+items 1 and 2   none                               7 of 40 (5, 7, 12, 16, 21,
+                                                   23, 33)
+=============== ================================== ===========================
+
+Seed 5 of shot_timeout has ``laser_fire`` high on the first edge. It passes,
+and it fails with "fire with shots still open" when the checker's input is
+not gated with the reset. The check of section 6 that ``laser_fire`` stays
+low until RUN and the end of the sweep was tested with a fire injected into
+a copy of the bench. It failed on a fire on edge 1, 2 or 501 after
+``rst_n`` rises before RUN, and on a fire on the edge after a RUN written
+in the sweep.
+
+The unit benches were run with more seeds too. The following table gives
+the results of ``make test-<bench>`` with ``SEEDS="3 4 5 6 7 8"`` at commit
+f1eb69d. A case passes only when every seed passes.
+
+======= ===== ====== ====== ================================================
+Bench   Cases Passed Failed Note
+======= ===== ====== ====== ================================================
+tdc     11    11     0
+hst     10    10     0
+seq     11    11     0
+pil     14    14     0
+fir     9     9      0
+pk      31    31     0      pk_arith.div passed with the same seeds
+wr      9     9      0      both_lanes paced to the writer's input rate
+======= ===== ====== ====== ================================================
+
+Before the pacing, wr.both_lanes failed with seeds 4 to 8, because its
+stimulus offered more records than the writer's specified input rate
+(Control datasheet, writer bench). Every case except pk.random_sep,
+pk.float and pil.sweep also passed with seeds 9 to 20. In the hst, pk and
+wr benches the seed also changes the stimulus.
 
 7 Cover Points
 ==============
@@ -683,6 +808,7 @@ every RW setting written during RUN, seen at a boundary regs_map             yes
 settings change inside a frame, CFG_LOCK                mode_switch          yes
 template job per change of AUTO or the forward mask     coded_switch_512     yes
 LOAD_TPL during the statistics scan and a template job  tpl_busy_1024        yes
+STOP with a CODED frame acquiring and its job running   coded_stop_2048      yes
 bin at 4,095 with AUTO set and no ASAT                  coded_mixed_2048     yes
 every armed shot used in the first segment, AUTO set    coded_first_used_512 yes
 ======================================================= ==================== =======
@@ -864,30 +990,22 @@ read by the synthesis build of ``make lint`` and by ``make elab``.
 The following findings come from writing the model and the float model
 against the specification.
 
-1. The threshold of the Peak Detection datasheet (Arithmetic 3.3 and 3.4)
-   differs from the one of the Interface Specification, section 9 (T = G (b
-   W1 + 4 k sqrt(b W2 S / D_s)) with b in U12.4 units). The summary field bg
-   is the per-bin mean of the U12.4 samples with four fraction bits (U12.8
-   in counts), so M 2^e is the mean with four fraction bits, not eight, and
-   the sigma with y = x + e - 2 is G sqrt(b W2 S / D_s), a quarter of the
-   Poisson deviation. The mean term is 16 times and the sigma term 4 times
-   too small, the threshold falls below the background, and noise maxima
-   fill the four echo slots. Proposed: mean = sat36(M 2^(e+4)) and y = x + e.
-   With this change the model meets the float ranges on every detection of
-   the self-test (197 of 197).
+1. Settled. The Peak Detection datasheet scales the mean term by
+   2^(e + 4) and takes y = x + e, as the Interface Specification, section
+   9.2, requires.
 2. The NOTPL records' ASAT flag follows undefined template spectrum RAM.
    Proposed: ASAT is 0 in NOTPL records.
-3. The acquisition datasheet makes cycle F + K the last cycle that takes an
-   event. The Interface Specification says only that the shot closes K
-   cycles after the fire. The model follows the acquisition datasheet.
+3. Settled. The Interface Specification, section 5.3, makes cycle F + K
+   the last cycle that takes an event.
 4. The latency is measured from the last accepted timestamp. When the last
    shots of a frame take no event, their periods count toward the latency,
-   which no design can bound (dark_tail_512: 3 x 600 + 5,411 cycles). The
+   which no design can bound (dark_tail_512: 3 x 600 + 5,426 cycles). The
    admission rule of the Interface Specification (section 6.1) covers only
    the backlog. Proposed: state the bound from the close of the frame's last
-   shot, or for frames whose last shot takes an event.
-5. Latency with a stalling memory is not specified. The cases with random
-   stalls print it only.
+   shot, or for frames whose last shot takes an event. This is known
+   issue K3.
+5. Settled. The latency bound of the Interface Specification, section
+   6.2, applies to a memory that answers without stalls.
 6. With a template of equal chip heights (0 and 20,000, or +-12,000) and
    integer histograms, neighbouring lags of the float64 correlation are
    often exactly equal. The fixed-point chain breaks such ties by rounding,
@@ -896,7 +1014,8 @@ against the specification.
    slots before the main peak. The float detections then missed have SNR 10
    to 29. With chips of random height (coded_auto_1024_graded) the figure
    is 99.5 %. The Interface Specification does not say how a tie of
-   neighbouring correlation values is to be compared with float64.
+   neighbouring correlation values is to be compared with float64. This
+   is known issue K8.
 7. Section 5.2 of the Interface Specification gives the drain as one
    event every two cycles on distinct 2-bin words and one a cycle on a word
    waiting for its write. The design meets it in tdc_distinct_rate: 80

@@ -51,9 +51,15 @@ module mdt_reg_chk #(
   // APB4 slave
   // --------------------------------------------------------------------------
   // From the second edge in reset: a simulation that starts with reset low
-  // has no falling edge, so the flops only clear on the first clock edge
+  // has no falling edge, so the flops only clear on the first clock edge.
+  // The previous edge is kept in a flag with a declared start, because the
+  // register behind $past starts from a random value.
+  bit reset_before = 1'b0;
+
+  always @(posedge clk) reset_before <= !rst_n;
+
   a_ready_low_in_reset :
-  assert property (@(posedge clk) (!rst_n && $past(!rst_n)) |-> !pready)
+  assert property (@(posedge clk) (!rst_n && reset_before) |-> !pready)
   else $error("TEST FAILED: PREADY high in reset");
 
   a_ready_after_reset :

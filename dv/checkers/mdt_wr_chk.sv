@@ -49,10 +49,17 @@ module mdt_wr_chk #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+  // From the second edge in reset: a simulation that starts with reset low
+  // has no falling edge, so the flops only clear on the first clock edge.
+  // The previous edge is kept in a flag with a declared start, because the
+  // register behind $past starts from a random value.
+  bit reset_before = 1'b0;
+
+  always @(posedge clk) reset_before <= !rst_n;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) (!rst_n && $past(
-      !rst_n
-  )) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  assert property (@(posedge clk) (!rst_n && reset_before) |->
+      !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
   else $error("TEST FAILED: AXI valid or ready in reset");
 
   // --------------------------------------------------------------------------

@@ -99,8 +99,15 @@ module mdt_apb_chk (
   // From the second edge in reset, as in the other reset checks. The block
   // leaves reset on the second edge after rst_n rises and PREADY is a flop
   // behind the synchronized reset, so PREADY is high from the fourth.
+  // The previous edge is kept in a flag with a declared start, because the
+  // register behind $past starts from a random value, which enabled the
+  // check on the very first edge.
+  bit reset_before = 1'b0;
+
+  always @(posedge clk) reset_before <= !rst_n;
+
   a_ready_low_in_reset :
-  assert property (@(posedge clk) (!rst_n && $past(!rst_n)) |-> !pready)
+  assert property (@(posedge clk) (!rst_n && reset_before) |-> !pready)
   else $error("TEST FAILED: PREADY high in reset");
 
   a_no_wait_outside_reset :

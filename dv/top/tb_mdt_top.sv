@@ -64,6 +64,10 @@ module tb_mdt_top;
   wire [1:0] bresp;
   wire       irq;
 
+  // Reset as the block sees it: rst_n, then the two synchronizer edges
+  int        release_edges = 0;
+  wire       block_in_reset = !rst_n || release_edges < 2;
+
   mdt_top u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -142,7 +146,7 @@ module tb_mdt_top;
       .NC(NC)
   ) u_contract (
       .clk         (clk),
-      .laser_fire  (laser_fire),
+      .laser_fire  (laser_fire && !block_in_reset),
       .laser_dither(laser_dither),
       .tdc_valid   (bfm_valid),
       .tdc_time    (bfm_time),
@@ -208,6 +212,37 @@ module tb_mdt_top;
     if (!rst_n && reset_edges > 0 && (laser_fire !== 1'b0 || bready !== 1'b0 || pready !== 1'b0))
       dv_fail($sformatf(
               "in reset: laser_fire %b, m_axi_bready %b, pready %b", laser_fire, bready, pready));
+    if (!rst_n && reset_edges == 0 && laser_fire !== 1'b0)
+      $display("RESET-FIRE laser_fire %b on the first edge in reset, ignored", laser_fire);
+  end
+
+  // No fire from the release of rst_n until a RUN write has completed and
+  // the sweep after reset is over. Edges in reset belong to the check above.
+  localparam SWEEP_END = MDT_SWEEP_WORDS + 2;
+  bit run_written = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_edges <= 0;
+      run_written   <= 0;
+    end else begin
+      if (release_edges < SWEEP_END) release_edges <= release_edges + 1;
+      if (psel && penable && pready === 1'b1 && pslverr !== 1'b1 && pwrite &&
+          paddr == MDT_ADDR_CMD && pstrb != 4'h0 && pwdata[MDT_CMD_RUN])
+        run_written <= 1;
+      if (laser_fire !== 1'b0 && !run_written)
+        dv_fail($sformatf(
+                "laser_fire %b on edge %0d after rst_n rose, before any RUN",
+                laser_fire,
+                release_edges + 1
+                ));
+      else if (laser_fire !== 1'b0 && release_edges < SWEEP_END)
+        dv_fail($sformatf(
+                "laser_fire %b on edge %0d after rst_n rose, inside the sweep",
+                laser_fire,
+                release_edges + 1
+                ));
+    end
   end
 
   // AXI constant outputs
@@ -1627,6 +1662,75 @@ module tb_mdt_top;
     if (tpl_loads != 2) dv_fail($sformatf("%0d templates reached the model, 2 loaded", tpl_loads));
   endtask
 
+  // STOP while the first CODED frame acquires and its template job runs.
+  // The frame completes with the new spectrum, a RUN with the same settings
+  // queues no job, and a STOP right after the job of a new size still lets
+  // the prepared frame run.
+  task automatic stop_on_job(input mdt_cfg_t cfg, input bit after_fire);
+    logic [31:0] v;
+    int frames_before, fires_before, fires_at_stop;
+    frames_before = frames_checked;
+    fires_before  = u_laser.fires;
+    start_run();
+    wait_tpl_job(1);
+    if (after_fire) while (u_laser.fires == fires_before) @(negedge clk);
+    u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+    fires_at_stop = u_laser.fires - fires_before;
+    u_apb.rd(MDT_ADDR_STATUS, v);
+    $display("STOP after %0d fires of the frame, STATUS %08h", fires_at_stop, v);
+    if (!v[MDT_STATUS_TPL_JOB]) dv_fail("template job over before the STOP completed");
+    if (fires_at_stop >= int'(cfg.shots)) dv_fail("frame fully acquired before the STOP");
+    stop_and_drain();
+    if (frames_checked - frames_before != 1)
+      dv_fail($sformatf(
+              "%0d frames after a STOP during the first one", frames_checked - frames_before));
+    if (u_laser.fires - fires_before != int'(cfg.shots))
+      dv_fail(
+          $sformatf(
+          "%0d fires after a STOP in a frame of %0d shots", u_laser.fires - fires_before, cfg.shots
+          ));
+  endtask
+
+  task automatic case_coded_stop();
+    mdt_cfg_t cfg;
+    int tpl[MDT_TPL_LEN];
+    int jobs_before;
+    cfg = coded_cfg(MDT_SIZE_2048);
+    configure(cfg);
+    ring_default(1024);
+    enable_irqs();
+    tpl_make(tpl, 64, 8000, 0, 64'd31);
+    load_template(tpl);
+    photons_default(cfg, 6.0, 200.0);
+    code_follow(tpl, 64, cfg_binw_lsb(cfg));
+    wait_tpl_job(0);
+    job_watch = 1;
+
+    // job and acquisition both in flight at the STOP
+    stop_on_job(cfg, 1);
+
+    // same settings: the spectrum is current
+    jobs_before = job_edges;
+    start_run();
+    run_frames(2);
+    stop_and_drain();
+    if (job_edges != jobs_before)
+      dv_fail($sformatf("%0d template jobs with a current spectrum", job_edges - jobs_before));
+
+    // new size: STOP as soon as its job starts
+    cfg.size = MDT_SIZE_512;
+    configure(cfg);
+    stop_on_job(cfg, 0);
+    final_checks(frames_checked);
+    check_irq(32'h3F);
+    job_watch = 0;
+    repeat (8) @(negedge clk);
+    $display("template jobs: %0d seen on STATUS.TPL_JOB, %0d by the stale-spectrum rule",
+             job_edges, spec_jobs);
+    if (spec_jobs != 2 || job_edges != spec_jobs)
+      dv_fail($sformatf("%0d template jobs seen, %0d required, 2 planned", job_edges, spec_jobs));
+  endtask
+
   // Register limits and reset values of the new fields
   task automatic case_regs();
     bit err;
@@ -1762,11 +1866,12 @@ module tb_mdt_top;
       "coded_switch_512": case_coded_switch();
       "coded_first_used_512": case_coded_first_used();
       "tpl_busy_1024": case_tpl_busy();
+      "coded_stop_2048": case_coded_stop();
       "regs_limits": case_regs();
       default: ;
     endcase
     if (test_name inside {"coded_mixed_2048", "coded_switch_512", "coded_first_used_512",
-                          "tpl_busy_1024", "regs_limits"})
+                          "tpl_busy_1024", "coded_stop_2048", "regs_limits"})
       case_done = 1;
   end
 
@@ -1948,6 +2053,7 @@ module tb_mdt_top;
                             "coded_switch_512",
                             "coded_first_used_512",
                             "tpl_busy_1024",
+                            "coded_stop_2048",
                             "regs_limits",
                             "long_random",
                             "regs_map",
