@@ -22,8 +22,9 @@ a reduced top is synthesized from the working tree into
 
 Note that the reduced top is not smaller. At ``MAX_BINS`` 256 the histogram
 banks and several lane buffers fall below the 4,096-bit limit of the RAM
-wrappers and become flip-flops, and the netlist grows from 822,278 to
-1,167,824 cells. The gate-level runs therefore use the shipped top.
+wrappers and become flip-flops. At commit bfeea76 the netlist grew from
+822,278 to 1,167,824 cells. The gate-level runs therefore use the shipped
+top.
 
 The following table lists the targets. Every target writes under
 ``$(BUILD)/gls``.
@@ -114,80 +115,75 @@ A run passes when the simulator exits with 0, prints ``GLS PASS`` and never
 4 Results
 =========
 
-The following table gives the runs on the netlist of commit bfeea76 at
-``MAX_BINS`` 2048 (822,278 cells with 72 SRAM macros), measured by
-``make gls`` on a shared machine of 8 cores under a load of about 20.
-Icarus takes about 2 minutes to load the netlist before the first cycle.
+The following table gives the runs on the netlist of commit 590c61c at
+``MAX_BINS`` 2048 (839,814 cells with 73 SRAM macros), measured by
+``make gls`` on a shared machine of 8 cores under a load of 6 to 27, with
+a second Icarus run of the same netlist beside the frames. Icarus takes
+about 2 minutes to load the netlist before the first cycle.
 
 =============== ======== ======= ========== ==================================
 Check           Run      Cycles  Wall time  Result
 =============== ======== ======= ========== ==================================
-``gls.reset``   Icarus   1,037   220 s      pass
-``gls.frames``  Icarus   6,817   about 19   fail, ``m_axi_awvalid`` unknown
-                                 minutes    during the CODED frame (see 4.1)
+``gls.reset``   Icarus   1,037   180 s      pass
+``gls.frames``  Icarus   8,769   1,858 s    pass
 =============== ======== ======= ========== ==================================
 
-``make gls`` took 1,378 s of wall time in all (23 minutes), so it stays
-outside the per-landing CI. Icarus ran at about 6 to 12 cycles
-a second on this netlist after loading it.
+Both frames give every record and the frame record bit-exact, 24 records
+in the PULSE frame and 29 in the CODED frame, with a stall count of 0 in
+each. The expected records were written by ``make gls-expect`` on the RTL
+of the same commit and are identical to those of commit bfeea76, so the
+change of section 4.1 leaves every result unchanged.
 
-4.1 CODED frame
----------------
+``make gls`` took 2,126 s of wall time in all (35 minutes), so it stays
+outside the per-landing CI. Icarus ran at about 5 cycles a second on
+this netlist after loading it.
 
-The PULSE frame passes on the netlist with every record and the frame
-record bit-exact. The CODED frame fails. The stimulus is that of section 3
-(CODED mode, 256 bins, six shots, the seven-chip template loaded by
-LOAD_TPL), and every control output is expected known on every edge.
-``m_axi_awvalid`` is seen unknown on cycle 6,817, before any record of
-the CODED frame is compared.
+4.1 Unknowns from the Feedback Memories
+---------------------------------------
 
-A waveform of the same run traces the unknown back as follows.
+The feedback memories of the butterfly stages (``mdt_sdf_bf``) have no
+reset. Stages 0 to 6 hold them in flip-flops and stages 7 to 10 in SRAM
+macros. On the netlist of commit bfeea76 the CODED frame stopped with
+``m_axi_awvalid`` unknown on cycle 6,817, before any of its records was
+compared.
 
-============ ================================================================
-Cycle        Seen
-============ ================================================================
-6,640        output samples of the inverse transform of lane 0 (``fiv_data``
-             and ``fiv_sb`` of ``mdt_fiv``) turn X, while the inputs of the
-             lane are known
-6,811        the record valid and data of the lanes into ``mdt_wr``
-             (``pk_rec_valid``, ``pk_rec_data``) turn X, so the lane FIFO
-             push and ``wr_in_count`` turn X
-6,817        ``m_axi_awvalid`` is X
-============ ================================================================
+The output samples of the inverse transform of lane 0 turned unknown on
+cycle 6,640 and the records of the lane on cycle 6,811. The unknown began
+in the least significant bit of the real part in the flop memory of stage
+0 of that transform (``fb_mem``), whose tail is read as the kept sample
+before it is ever written. In the fill phase the RTL keeps the input sample and ignores the
+old memory value, but synthesis merged that selection into the rounding
+and saturation logic, so the old value reached the kept bit on several
+paths that join again. In gates an unknown old value therefore gave an
+unknown kept bit, while every known old value gives the input sample. The
+stage 0 memory feeds itself, so the unknown was never cleared. It stayed
+in the lowest bit of stages 0 to 6 through the PULSE frame, whose records
+do not use the transforms, and spread to whole samples once the
+butterflies computed in the CODED frame. The macro stages also gave
+unknown read data on their first fill.
 
-The first unknown was traced further back, in a run that dumped the
-inverse transform from cycle 1,800. It is the least significant bit of
-the real part in the flop feedback memory of stage 0 (``fb_mem`` of
-``mdt_sdf_bf``), which has no reset and is never written before its first
-read. In the fill phase the RTL keeps the input sample and ignores the old
-memory value, but synthesis merged that selection into the rounding and
-saturation logic, so the old value reaches the kept bit on several paths
-that join again. In gates an unknown old value therefore gives an unknown
-kept bit, while every known old value gives the input sample. The stage 0
-memory feeds itself, so the unknown is never cleared. It stays in the
-lowest bit of stages 0 to 6 through the PULSE frame, whose records do not
-use the transforms, and spreads to whole samples once the butterflies
-compute in the CODED frame. The macro stages 7 to 10 also give unknown
-read data on their first fill, and were not traced separately.
-
-The following runs support that this is gate-level pessimism and not a
-fault of the design.
+Three checks showed that this was gate-level pessimism and not a fault of
+the design.
 
 - The 433-cell input cone of that memory bit, evaluated with two-valued
   random inputs limited to the fill phase, always gave the stage input
   and never depended on the old memory value (17,570 cases).
 - With the RTL everywhere except the inverse transform of lane 0, the
-  same unknown appears. With the netlist of single butterflies swapped
-  into the RTL, it does not, so the SRAM models are not its cause.
-- The RTL from X in Icarus keeps the inverse transform's memories known.
-  In Verilator with random initial values, every one of 43 seeds (100 to
-  160) that ran through both frames gave both frames bit-exact.
+  same unknown appeared. With the netlist of single butterflies swapped
+  into the RTL, it did not, so the SRAM models were not its cause.
+- In Verilator with random initial values, every one of 43 seeds (100 to
+  160) that ran through both frames of the RTL gave both frames
+  bit-exact.
 
-The unknown would be removed by feeding zero as the kept sample while a
-stage is not yet primed, one gate per bit that does not change any
-result. That change was not made, because it can only be confirmed by a
-new synthesis and gate-level run. The open point is listed in the known
-issues.
+Since commit 590c61c, a stage that is not yet primed takes zero as its
+kept sample. The flop stages select zero in place of the memory tail, and
+the macro stages select zero in place of the read word, with the primed
+flag delayed along the two cycles of the read. Once a stage is primed,
+the words it reads were written in its fill phase.
+The netlist of that commit passes both frames (table above). The change
+adds 17,536 cells, all in the 44 butterfly stages, and 185,007 um2 of
+cell area (1.5 %), from the ``make synth-report`` tables of the two
+commits.
 
 5 Limits
 ========

@@ -33,7 +33,7 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       reduced size, because their number of stages does not follow
       ``MAX_BINS``. The other units have not been laid out. Gate-level
       simulation covers the netlist before placement, without delays
-      (``make gls``, K12).
+      (``make gls``).
 K8    CODED ranges at the top level miss the 99 % target with templates of
       equal chip heights: 93.5 % to 98.4 % of the float64 detections at SNR
       10 or more are within 1/16 bin (``top.coded_2048``, ``coded_512`` and
@@ -50,15 +50,6 @@ K9    The feedback delays of 32 and 64 samples of the transforms are still
       the RAM wrapper's 4,096-bit macro limit, and a RAM stage would add two
       cycles of latency each. Moving them needs a smaller macro rule in the
       wrapper and is not done.
-K12   On the full netlist of ``make synth``, ``make gls`` passes the reset
-      from X and the PULSE frame bit-exact, but the CODED frame stops with
-      ``m_axi_awvalid`` unknown. The unknown starts in the unreset flop
-      feedback memory of the inverse transform's first stage, whose old
-      value synthesis merged into the rounding logic of the fill phase, so
-      it reaches the kept sample in gates although it never changes the
-      value (Gate-Level Simulation document, section 4.1). Feeding zero as
-      the kept sample before a stage is primed would remove it; that change
-      was not made, because it needs a new synthesis and gate-level run.
 ===== ======================================================================
 
 2 Limitations

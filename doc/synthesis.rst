@@ -30,7 +30,7 @@ Target                Action
 ===================== =======================================================
 
 ``make synth-report`` and ``make sta`` read the run in ``FLOW_DIR`` (by
-default ``$TMPDIR/mdt_flow``) and write to ``BUILD``. Both fail on a missing
+default ``$TMPDIR/mdt_flow``, or ``BUILD/mdt_flow`` when TMPDIR is not set) and write to ``BUILD``. Both fail on a missing
 report, a missing section or a line they cannot parse.
 
 2 Area per Unit

@@ -4,7 +4,7 @@
 
 # The project Makefile sets these after its includes; rule lines here need
 # them at parse time
-FLOW_DIR       ?= $(or $(TMPDIR),/tmp)/mdt_flow
+FLOW_DIR       ?= $(or $(TMPDIR),$(abspath $(BUILD)))/mdt_flow
 GLS_RTL        := $(shell sed -e 's/\#.*//' rtl/mdt_top.f)
 
 GLS_DIR         = $(BUILD)/gls
@@ -95,7 +95,7 @@ gls-netlist: $(GLS_DIR)/netlist.v
 # ----------------------------------------------------------------------------
 $(GLS_DIR)/cells_vl.v: dv/gls/gls_cells.tcl $(STDCELL_LIB)
 	@mkdir -p $(GLS_DIR)
-	@GLS_CELL_LIB=$(STDCELL_LIB) GLS_CELL_OUT=$@.tmp TMPDIR=$(or $(TMPDIR),/tmp) \
+	@GLS_CELL_LIB=$(STDCELL_LIB) GLS_CELL_OUT=$@.tmp \
 	  $(YOSYS) -q -l $(GLS_DIR)/cells_vl.log -c dv/gls/gls_cells.tcl > /dev/null 2>&1 \
 	  && mv $@.tmp $@ || { tail -20 $(GLS_DIR)/cells_vl.log; echo "GLS FAIL cell models"; exit 1; }
 
