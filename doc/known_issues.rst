@@ -20,20 +20,26 @@ K3    The latency target is measured from the last accepted timestamp, so
       last shot; frames whose last shot takes an event stay within the
       target (``top.dark_last_512``).
 K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
-      time, because the full design (822,278 cells, 20.51 mm2 with the SRAM
-      macros) is far above what the flow routes in a few hours. ``mdt_seq``
-      and ``mdt_sch`` meet every layout target (Layout document, section 6). ``mdt_reg``
-      misses setup by 0.143 ns after global routing, because the template
-      read data leaves the unit straight from the macro (``u_tpl_ram`` to
-      ``reg_tpl_rd_data``) against the 40 % output budget of the unit's
-      SDC; the RTL must register it, which costs ``mdt_xsp`` a cycle of
-      template read latency, and is not done. The first run of ``mdt_wr``
-      stopped in global routing with its four macros stacked in 40 um
-      channels. The transforms and the peak unit cannot be laid out at a
-      reduced size, because their number of stages does not follow
-      ``MAX_BINS``. The other units have not been laid out. Gate-level
-      simulation covers the netlist before placement, without delays
-      (``make gls``).
+      time, because the full design (839,814 cells, 20.70 mm2 with the SRAM
+      macros, commit 590c61c) is far above what the flow routes in a few
+      hours. ``mdt_seq``, ``mdt_sch`` and ``mdt_pil`` meet every layout
+      target (Layout document, section 6); the RTL of ``mdt_sch`` has
+      changed since its run. ``mdt_wr`` misses: both of its runs stopped in
+      global routing on the channels in front of its four macros' pin edges,
+      the better with 43 overflows (setup 0.133 ns and hold 0.200 ns after
+      the clock tree). The RAM wrappers have since cut the tied macro pins
+      from 254 to 10 a macro, and no run has been made with them. The first
+      layout of ``mdt_reg`` missed setup by 0.143 ns after global routing,
+      because the template read data left the unit straight from the macro.
+      The RTL now registers ``reg_tpl_rd_data``, which adds one cycle of
+      template read latency inside ``mdt_sch``, and decides the write
+      legality in the access phase, which shortens the path to the other
+      failing endpoint (``reg_err_s1``, -0.10 ns); its second run had not
+      finished when these figures were taken. ``mdt_xsp``, ``mdt_hst``,
+      ``mdt_tdc``, ``mdt_fir``, ``mdt_pk``, ``mdt_ffw`` and ``mdt_fiv`` have
+      not been laid out. The transforms follow ``MAX_BINS``, but at 256
+      points they are still 83,074 and 81,330 cells (Layout document,
+      section 5). The peak unit has no size parameter.
 K8    CODED ranges at the top level miss the 99 % target with templates of
       equal chip heights: 93.5 % to 98.4 % of the float64 detections at SNR
       10 or more are within 1/16 bin (``top.coded_2048``, ``coded_512`` and

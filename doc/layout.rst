@@ -210,7 +210,9 @@ out whole.
 =========
 
 The following table gives the figures of each finished run, measured by
-``make pnr`` and then ``make pnr-report`` on the RTL of commit bfeea76.
+``make pnr`` and then ``make pnr-report``, on the RTL of commit bfeea76
+(``mdt_seq``, ``mdt_sch``) and of commit f1eb69d (``mdt_pil``, with the
+routing-layer setting of section 4).
 Cells and area are those of the finished layout, with clock and repair
 buffers. Slack is in ns.
 
@@ -220,7 +222,15 @@ Unit     Cells  Macros Area    Util  Setup Setup Hold  Hold  Unrouted DRC Result
 ======== ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
 mdt_seq   1,837      0  31,286  55.5 1.701 5.018 0.746 0.168        0   0 met
 mdt_sch  19,060      0 292,813  52.0 0.224 1.421 0.794 0.172        0   0 met
+mdt_pil  36,640      0 546,352  44.0 0.284 4.475 0.593 0.088        0   0 met
 ======== ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
+
+The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
+in detailed routing, which started from 16,013 violations (25,995 for the
+half as large ``mdt_sch`` with the platform's layer setting) and cleared
+them in its iterations. The RTL of ``mdt_sch`` has changed since its run
+(the template read data is taken one cycle later), so its figures are
+those of commit bfeea76.
 
 The worst setup path of ``mdt_seq`` runs from the input ``sch_acq_snap``
 to ``seq_wait`` (1.70 ns at the slow corner). Of its 1,837 cells, 815 are

@@ -47,14 +47,16 @@ filter or a coded template, reports up to four echoes per channel and writes
 
 The datasheet is in `doc/`: the interface specification (ports, contracts,
 register map, records, ring and interrupts), the microarchitecture, the
-synthesis and timing report, the verification plan with its coverage report, one
-datasheet per unit group in `doc/units/`, the design review table and the
-known issues.
+synthesis and timing report, the layout report, the gate-level simulation
+report, the verification plan with its coverage report, the lane model
+notes, one datasheet per unit group in `doc/units/`, the design review table
+and the known issues.
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and,
-for the flow targets, the OpenROAD flow with the IHP SG13G2 platform. NumPy
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
+Icarus Verilog for `make gls` and, for the flow targets, the OpenROAD flow
+with OpenSTA and the IHP SG13G2 platform. NumPy
 and SciPy are used by the float models.
 
 Test command: `make check`, which runs `make lint`, `make elab`, the three
@@ -76,13 +78,13 @@ aim is half an hour.
 | `make test` | every unit and top-level case; `make test-<bench>` runs one bench; `SEEDS="1 2"` runs each case with several seeds |
 | `make coverage` | every case built with Verilator line and user coverage, merged and reported per unit; fails below 90 % of lines or branches or on a cover point not hit |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt` |
-| `make formal` | SymbiYosys proofs of the increment merge and of buffer ownership |
+| `make formal` | SymbiYosys proofs of the increment merge, of buffer ownership and template reads, and of the pile-up saturation invariants (`make formal-hst`, `make formal-sch`, `make formal-pil`) |
 | `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
 | `make top-latency` | latency of every frame of the latency cases |
 | `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit, and OpenSTA at the slow and fast corners before placement (outside CI) |
 | `make mul-study` | the multiplier mapping options on one 19 x 18 multiplier, synthesized and timed (outside CI) |
 | `make pnr`, `make pnr-report` | the OpenROAD flow to layout, one unit at a time from `syn/config.mk` and `syn/mdt_top.sdc`, because the whole block is far above what the flow routes in a few hours; the report prints cells, area, utilization, worst setup and hold slack at both corners, unrouted nets and DRC count per unit (outside CI; only part of the design is laid out, known issue K6) |
-| `make gls` | the netlist of `make synth` in Icarus with the IHP SG13G2 cell and SRAM models: reset from X, then one PULSE and one CODED frame against the reference model's records (outside CI, about 25 minutes) |
+| `make gls` | the netlist of `make synth` in Icarus with the IHP SG13G2 cell and SRAM models: reset from X, then one PULSE and one CODED frame against the reference model's records (outside CI, about 35 minutes after `make synth`) |
 
 ## Measured results
 
@@ -102,8 +104,8 @@ listed in the known-issues document.
 | Mutants, 30 one-line faults | each killed, at most two waived | 29 killed, 1 waived as proved equivalent | `make mutants` |
 | Synthesis, IHP SG13G2 | | 822,278 cells, 20.51 mm2 with 7.82 mm2 of SRAM macros (commit bfeea76) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns | 3.672 ns slow corner, 9.008 ns fast corner; worst port path 1.640 ns (penable to pslverr) | `make sta` |
-| Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq` and `mdt_sch` met (worst setup 0.224 ns, worst hold 0.168 ns); `mdt_reg` -0.143 ns setup after global routing; other units not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
-| Gate-level simulation, netlist of `make synth` | reset from X with control outputs known; both frames | reset passes; PULSE frame bit-exact; CODED frame stops with `m_axi_awvalid` unknown, traced to gate-level pessimism in an unreset transform memory (known issue K12) | `make gls` |
+| Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch` and `mdt_pil` met (worst setup 0.224 ns, worst hold 0.088 ns); `mdt_wr` missed in both runs (global routing overflow at the macro pin edges); `mdt_reg` -0.143 ns setup in its first run, RTL since registered; seven units not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
+| Gate-level simulation, netlist of `make synth` | reset from X with control outputs known; both frames | reset and both frames pass, every record bit-exact (commit 590c61c) | `make gls` |
 
 Known issues, including missed targets, are listed in the known-issues
 document in `doc/`.
