@@ -34,8 +34,14 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       The RTL now registers ``reg_tpl_rd_data``, which adds one cycle of
       template read latency inside ``mdt_sch``, and decides the write
       legality in the access phase, which shortens the path to the other
-      failing endpoint (``reg_err_s1``, -0.10 ns); its second run had not
-      finished when these figures were taken. ``mdt_xsp``, ``mdt_hst``,
+      failing endpoint (``reg_err_s1``, -0.10 ns). Its second run meets on
+      those paths but misses by 0.432 ns after global routing on the
+      combinational path from the busy inputs (``sch_tpl_job``,
+      ``wr_busy``) to ``pslverr``, which the unit's 5 ns input and 5 ns
+      output budgets leave 2.25 ns. ``mdt_reg`` therefore misses after two
+      runs, the better one at -0.143 ns. A budget for such through paths
+      in the unit SDC (the busy inputs come from flip-flops of ``mdt_sch``
+      and ``mdt_wr``) has not been tried. ``mdt_xsp``, ``mdt_hst``,
       ``mdt_tdc``, ``mdt_fir``, ``mdt_pk``, ``mdt_ffw`` and ``mdt_fiv`` have
       not been laid out. The transforms follow ``MAX_BINS``, but at 256
       points they are still 83,074 and 81,330 cells (Layout document,

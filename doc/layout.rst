@@ -261,9 +261,38 @@ the macro access takes 6.42 ns at the slow corner and the output buffers
 output budget. The clock tree of the 837 flip-flops has that latency, and
 the macro is balanced to it. A trial of the clock-tree step alone on
 the same placement, without the balancing buffers, gave the same latency
-at the macro and -0.18 ns after repair, so neither placement nor the clock tree closes the path. The read
-data must be registered inside ``mdt_reg`` before the unit meets the port
-budget.
+at the macro and -0.18 ns after repair, so neither placement nor the
+clock tree closes the path. The 17th failing endpoint was ``reg_err_s1``
+(-0.10 ns from ``paddr[7]`` through the legality check).
+
+Commit df2921c registers the template read data and the template-scan flag
+and decides the write legality in the access phase. The second run of
+``mdt_reg`` (commit df2921c, with the RAM wrappers of section 4) was
+stopped after global routing, because it misses setup on one endpoint. The
+following table gives its figures.
+
+============================= ==============================================
+Figure                        ``mdt_reg``, second run
+============================= ==============================================
+Cells                         8,246 after the clock tree, and one macro
+Utilization (standard cells)  31.6 %
+Global routing                no overflow
+Worst setup slack             -0.150 ns after the clock tree, -0.432 ns
+                              after global routing and repair, on
+                              ``pslverr`` only
+Worst hold slack              0.203 ns
+============================= ==============================================
+
+The template read data and ``reg_err_s1`` now meet. The failing path runs
+from the inputs ``sch_tpl_job``, ``wr_busy``, ``sch_running`` and
+``sch_busy`` through the access-phase checks of LOAD_TPL and of RING_BASE
+and RING_SIZE to the output ``pslverr``. It is a path through the unit
+with no register, so the 5.0 ns input and 5.0 ns output budgets leave it
+2.25 ns, and it needs 2.68 ns. In ``mdt_top`` these inputs come from
+flip-flops of ``mdt_sch`` and ``mdt_wr`` and ``pslverr`` is a port, so the
+path has the whole period less the output budget; the SDC of the unit
+does not give that split. ``mdt_reg`` misses after two runs and is listed
+with the figures of its first run in the Known Issues document.
 
 Both runs of ``mdt_wr`` stopped in global routing, so the unit misses the
 layout targets. The following table gives the figures of each run after
