@@ -26,9 +26,6 @@ module mdt_ram_sp_macro (
   wire ram_ren = ram_en && !ram_we;
   wire ram_wen = ram_en && ram_we;
 
-  // Bit masks follow the write enable and the test inputs their functional
-  // twins, so only the mode pins need tie cells at the macro's pin edge. The
-  // test inputs are ignored while BIST_EN is low.
   generate
     if (DEPTH == 64 && WIDTH == 64) begin : g_64x64
       RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
@@ -40,15 +37,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({64{ram_wen}}),
+          .A_BM       ({64{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({64{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({6{1'b0}}),
+          .A_BIST_DIN ({64{1'b0}}),
+          .A_BIST_BM  ({64{1'b0}})
       );
     end else if (DEPTH == 256 && WIDTH == 8) begin : g_256x8
       RM_IHPSG13_1P_256x8_c3_bm_bist u_macro (
@@ -60,15 +57,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({8{ram_wen}}),
+          .A_BM       ({8{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({8{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({8{1'b0}}),
+          .A_BIST_DIN ({8{1'b0}}),
+          .A_BIST_BM  ({8{1'b0}})
       );
     end else if (DEPTH == 256 && WIDTH == 16) begin : g_256x16
       RM_IHPSG13_1P_256x16_c2_bm_bist u_macro (
@@ -80,15 +77,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({16{ram_wen}}),
+          .A_BM       ({16{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({16{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({8{1'b0}}),
+          .A_BIST_DIN ({16{1'b0}}),
+          .A_BIST_BM  ({16{1'b0}})
       );
     end else if (DEPTH == 256 && WIDTH == 32) begin : g_256x32
       RM_IHPSG13_1P_256x32_c2_bm_bist u_macro (
@@ -100,15 +97,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({32{ram_wen}}),
+          .A_BM       ({32{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({32{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({8{1'b0}}),
+          .A_BIST_DIN ({32{1'b0}}),
+          .A_BIST_BM  ({32{1'b0}})
       );
     end else if (DEPTH == 256 && WIDTH == 48) begin : g_256x48
       RM_IHPSG13_1P_256x48_c2_bm_bist u_macro (
@@ -120,15 +117,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({48{ram_wen}}),
+          .A_BM       ({48{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({48{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({8{1'b0}}),
+          .A_BIST_DIN ({48{1'b0}}),
+          .A_BIST_BM  ({48{1'b0}})
       );
     end else if (DEPTH == 256 && WIDTH == 64) begin : g_256x64
       RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
@@ -140,15 +137,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({64{ram_wen}}),
+          .A_BM       ({64{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({64{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({8{1'b0}}),
+          .A_BIST_DIN ({64{1'b0}}),
+          .A_BIST_BM  ({64{1'b0}})
       );
     end else if (DEPTH == 512 && WIDTH == 8) begin : g_512x8
       RM_IHPSG13_1P_512x8_c3_bm_bist u_macro (
@@ -160,15 +157,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({8{ram_wen}}),
+          .A_BM       ({8{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({8{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({9{1'b0}}),
+          .A_BIST_DIN ({8{1'b0}}),
+          .A_BIST_BM  ({8{1'b0}})
       );
     end else if (DEPTH == 512 && WIDTH == 16) begin : g_512x16
       RM_IHPSG13_1P_512x16_c2_bm_bist u_macro (
@@ -180,15 +177,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({16{ram_wen}}),
+          .A_BM       ({16{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({16{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({9{1'b0}}),
+          .A_BIST_DIN ({16{1'b0}}),
+          .A_BIST_BM  ({16{1'b0}})
       );
     end else if (DEPTH == 512 && WIDTH == 32) begin : g_512x32
       RM_IHPSG13_1P_512x32_c2_bm_bist u_macro (
@@ -200,15 +197,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({32{ram_wen}}),
+          .A_BM       ({32{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({32{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({9{1'b0}}),
+          .A_BIST_DIN ({32{1'b0}}),
+          .A_BIST_BM  ({32{1'b0}})
       );
     end else if (DEPTH == 512 && WIDTH == 64) begin : g_512x64
       RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
@@ -220,15 +217,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({64{ram_wen}}),
+          .A_BM       ({64{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({64{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({9{1'b0}}),
+          .A_BIST_DIN ({64{1'b0}}),
+          .A_BIST_BM  ({64{1'b0}})
       );
     end else if (DEPTH == 1024 && WIDTH == 8) begin : g_1024x8
       RM_IHPSG13_1P_1024x8_c2_bm_bist u_macro (
@@ -240,15 +237,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({8{ram_wen}}),
+          .A_BM       ({8{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({8{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({10{1'b0}}),
+          .A_BIST_DIN ({8{1'b0}}),
+          .A_BIST_BM  ({8{1'b0}})
       );
     end else if (DEPTH == 1024 && WIDTH == 16) begin : g_1024x16
       RM_IHPSG13_1P_1024x16_c2_bm_bist u_macro (
@@ -260,15 +257,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({16{ram_wen}}),
+          .A_BM       ({16{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({16{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({10{1'b0}}),
+          .A_BIST_DIN ({16{1'b0}}),
+          .A_BIST_BM  ({16{1'b0}})
       );
     end else if (DEPTH == 1024 && WIDTH == 32) begin : g_1024x32
       RM_IHPSG13_1P_1024x32_c2_bm_bist u_macro (
@@ -280,15 +277,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({32{ram_wen}}),
+          .A_BM       ({32{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({32{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({10{1'b0}}),
+          .A_BIST_DIN ({32{1'b0}}),
+          .A_BIST_BM  ({32{1'b0}})
       );
     end else if (DEPTH == 1024 && WIDTH == 64) begin : g_1024x64
       RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
@@ -300,15 +297,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({64{ram_wen}}),
+          .A_BM       ({64{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({64{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({10{1'b0}}),
+          .A_BIST_DIN ({64{1'b0}}),
+          .A_BIST_BM  ({64{1'b0}})
       );
     end else if (DEPTH == 2048 && WIDTH == 64) begin : g_2048x64
       RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
@@ -320,15 +317,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({64{ram_wen}}),
+          .A_BM       ({64{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({64{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({11{1'b0}}),
+          .A_BIST_DIN ({64{1'b0}}),
+          .A_BIST_BM  ({64{1'b0}})
       );
     end else if (DEPTH == 4096 && WIDTH == 8) begin : g_4096x8
       RM_IHPSG13_1P_4096x8_c3_bm_bist u_macro (
@@ -340,15 +337,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({8{ram_wen}}),
+          .A_BM       ({8{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({8{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({12{1'b0}}),
+          .A_BIST_DIN ({8{1'b0}}),
+          .A_BIST_BM  ({8{1'b0}})
       );
     end else if (DEPTH == 4096 && WIDTH == 16) begin : g_4096x16
       RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
@@ -360,15 +357,15 @@ module mdt_ram_sp_macro (
           .A_DIN      (ram_wdata),
           .A_DLY      (1'b1),
           .A_DOUT     (ram_rdata),
-          .A_BM       ({16{ram_wen}}),
+          .A_BM       ({16{1'b1}}),
           .A_BIST_CLK (1'b0),
           .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (ram_en),
-          .A_BIST_WEN (ram_wen),
-          .A_BIST_REN (ram_ren),
-          .A_BIST_ADDR(ram_addr),
-          .A_BIST_DIN (ram_wdata),
-          .A_BIST_BM  ({16{ram_wen}})
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({12{1'b0}}),
+          .A_BIST_DIN ({16{1'b0}}),
+          .A_BIST_BM  ({16{1'b0}})
       );
     end else begin : g_unmapped
       // No macro of this shape exists; elaboration stops on the missing module
