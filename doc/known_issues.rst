@@ -27,8 +27,9 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       changed since its run. ``mdt_wr`` misses: both of its runs stopped in
       global routing on the channels in front of its four macros' pin edges,
       the better with 43 overflows (setup 0.133 ns and hold 0.200 ns after
-      the clock tree). The RAM wrappers have since cut the tied macro pins
-      from 254 to 10 a macro, and no run has been made with them. The first
+      the clock tree). Each macro has 254 tied pins, and every tie net runs
+      along the channel; a wrapper that drove them from the enables was
+      taken back, because it left the read enable with 528 sinks. The first
       layout of ``mdt_reg`` missed setup by 0.143 ns after global routing,
       because the template read data left the unit straight from the macro.
       The RTL now registers ``reg_tpl_rd_data``, which adds one cycle of
@@ -90,9 +91,10 @@ that are not failures of a stated target.
   unused at the frame's N queues a template job that changes no result.
 - The frame reference model takes the accepted count from the events it
   sends, so its scaling bounds are exact only in frames without FIFO drops.
-- Hold is not met with ideal clocks before placement (``make sta``: worst
-  -0.524 ns at the fast corner, at SRAM data-in pins); it is left to the
-  repair after clock-tree synthesis.
+- Hold is not met with ideal clocks before placement (``make sta`` at
+  commit 590c61c: worst -0.981 ns at the slow corner and -0.524 ns at the
+  fast corner, at SRAM data-in pins); it is left to the repair after
+  clock-tree synthesis.
 - The block's flops keep their random initial values up to the first rising
   edge in reset when the reset synchronizer's output starts low, so no check
   of the top-level testbench looks at that edge. Its TDC contract checker

@@ -144,13 +144,17 @@ placer with the platform's halo of 40 um.
 Every pin of an SRAM macro lies on one long edge, 368 pins on the 703 um
 edge of the 256x32 two-port macro, and no standard cell may sit in the
 halo, so every net of a macro pin runs along the channel in front of that
-edge to the nearest cells. Up to commit 5f6c208 the RAM wrappers tied the
-bit masks and the test inputs to constants, 254 constant pins on each
-macro of ``mdt_wr``, and the flow gives every constant pin its own tie cell
-outside the halo. From commit 5f6c208 the bit masks follow the write or
-read enable and the test inputs follow their functional twins, which the
-macro ignores while BIST_EN is low. Ten pins a macro remain tied. No
-layout has been run with the new wrappers yet.
+edge to the nearest cells. The RAM wrappers tie the bit masks, the data
+inputs of the read port and the test inputs to constants, 254 constant pins
+on each macro of ``mdt_wr``, and the flow gives every constant pin its own
+tie cell outside the halo. Commit 5f6c208 drove the bit masks from the
+write or read enable and the test inputs from their functional twins, which
+the macro ignores while BIST_EN is low, leaving ten tied pins a macro. It
+was taken back in commit e5f5b1b. The read enable of the four macros of
+``mdt_wr`` then had 528 sinks, and ``make sta`` before placement, which
+does not buffer such a net, gave -11.74 ns on it at the slow corner. A
+wrapper that keeps the enables apart from the mask pins (for example a
+register copy of the enable for the masks) is the open alternative.
 
 The core grid is the platform's: a ring and stripes on TopMetal1 and
 TopMetal2 and Metal1 rails along the rows. Each macro gets its own grid.
@@ -267,7 +271,7 @@ clock tree closes the path. The 17th failing endpoint was ``reg_err_s1``
 
 Commit df2921c registers the template read data and the template-scan flag
 and decides the write legality in the access phase. The second run of
-``mdt_reg`` (commit df2921c, with the RAM wrappers of section 4) was
+``mdt_reg`` (commit df2921c, with the wrappers of commit 5f6c208) was
 stopped after global routing, because it misses setup on one endpoint. The
 following table gives its figures.
 
@@ -315,9 +319,9 @@ pins on the edge that faces a channel, and the standard cells lie beside
 the stack. Every net of a pin therefore runs along its channel, up to the
 macro's 703 um length. The overflowing nets of the second run are nearly
 all tie nets of bit-mask and test pins. The wider halo gave no cell room in
-the channels and held back tracks, so it made the overflow worse. The RAM
-wrappers of commit 5f6c208 remove 244 of the 254 tied pins of each macro
-(section 4). That change came after both runs. ``mdt_wr`` is listed as a
-miss, with the figures of its first run, in the Known Issues document.
+the channels and held back tracks, so it made the overflow worse.
+``mdt_wr`` is listed as a miss, with the figures of its first run, in the
+Known Issues document. Fewer tied pins (section 4) would lighten the
+channels.
 
 Units not in the tables have not been laid out.

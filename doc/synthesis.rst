@@ -107,6 +107,33 @@ selection of the four largest echoes makes ``mdt_pk`` 4 % larger than
 before the rework, and the later changes of the acquisition add 32
 flip-flops to ``mdt_seq``.
 
+2.2 Primed Transform Stages
+---------------------------
+
+Commit 590c61c feeds zero as the kept sample of a butterfly stage before
+the stage is primed (Gate-Level Simulation document, section 4.1). The
+following table gives the units that changed, measured by ``make synth``
+and ``make synth-report`` on that commit. Every other unit is as in
+section 2.1.
+
+======== ========= ======= =============== ========== ====== ================
+Unit     Instances   Cells Cell area (um2) Flip-flops Macros Macro area (um2)
+======== ========= ======= =============== ========== ====== ================
+mdt_ffw          2 244,055       3,555,083     25,266     16          997,347
+mdt_fiv          2 248,554       3,628,184     25,252     16        1,232,277
+total            - 839,814      12,883,832     97,629     73        7,815,749
+======== ========= ======= =============== ========== ====== ================
+
+The block is 20.70 mm2, of which 12.88 mm2 are standard cells. Only the
+44 ``mdt_sdf_bf`` modules changed, by 77 to 692 cells each, which is more
+than the one gate a bit of the change, so synthesis has rebuilt the
+rounding and saturation logic around it. ``make sta`` on that netlist
+gives the setup figures of section 3 unchanged (worst register path
+3.672 ns slow and 9.008 ns fast) and hold of -0.981 ns slow and -0.524 ns
+fast. The later register-block and scheduler changes (registered template
+read data, one more template stage in ``mdt_sch``) have not been through
+``make synth`` on their own.
+
 3 Timing before Placement
 =========================
 
