@@ -891,8 +891,8 @@ any of the following holds:
 
 The following table gives the figures of ``make coverage-report`` after the
 instrumented runs of ``make check`` (every case of every bench with seeds 1
-and 2, 408 coverage files), measured by ``.ci/run`` on a fresh clone of
-commit ff9d6ad. A unit passes at 90 % of its line points and of its branch
+and 2, 451 coverage files), measured by ``.ci/run`` on a fresh clone of
+commit 6e10f56. A unit passes at 90 % of its line points and of its branch
 points. The transforms (``mdt_ffw``, ``mdt_xsp``, ``mdt_fiv``, the
 ``mdt_sdf_*`` files and the twiddle tables) are in one row, and the peak
 detection files with ``mdt_sqrt`` in ``mdt_pk``.
@@ -906,13 +906,13 @@ mdt_seq      16/16      100.0    40/40      100.0    pass
 mdt_sch      100/100    100.0    155/156    99.4     pass
 mdt_pil      845/845    100.0    94/94      100.0    pass
 mdt_fir      34/34      100.0    82/82      100.0    pass
-transforms   545/552    98.7     274/276    99.3     pass
+transforms   611/619    98.7     278/280    99.3     pass
 mdt_pk       69/69      100.0    226/226    100.0    pass
 mdt_wr       37/38      97.4     70/70      100.0    pass
-mdt_reg      57/57      100.0    140/140    100.0    pass
+mdt_reg      60/60      100.0    148/148    100.0    pass
 common       9/9        100.0    28/28      100.0    pass
 top          -          -        -          -        n/a
-total        1786/1794  99.6     1204/1208  99.7     pass
+total        1855/1864  99.5     1216/1220  99.7     pass
 ============ ========== ======== ========== ======== ======
 
 The ``top`` row has no points, because ``mdt_top`` and ``mdt_lane`` hold
@@ -929,7 +929,7 @@ merged over every case and both seeds.
 Point                         Case         Count   Stimulus
 ============================= ============ ======= ==========================
 c_irq_tdc_drop                tdc_overflow 252     events lost on a full FIFO
-c_tpl_job_new_size            regs_map     18      CFG_BINS changed between
+c_tpl_job_new_size            regs_map     20      CFG_BINS changed between
                                                    CODED frames, one template
 c_apb_err_undefined           regs_map     96      16 undefined offsets, a
                                                    read and two writes each

@@ -67,9 +67,12 @@ with a line `N passed, N failed`. `.ci/run` installs the Python packages and
 calls it.
 `make check` runs the instrumented tests and the mutants side by side, each
 with one job per core as `nproc` reports, next to lint, elaboration and the
-proofs. On an 8-core machine shared with a layout run, `.ci/run` on a fresh
-clone took 41 minutes (2,450 s) and ended with 244 passed, 0 failed; the
-aim is half an hour.
+proofs. On an 8-core machine shared with a layout run and a synthesis,
+`.ci/run` on a fresh clone of commit 6e10f56 took 33 minutes (1,958 s) and
+ended with 265 passed, 0 failed, the seven listed known failures reported
+and not counted; the aim is half an hour. Later commits change documents
+and the SRAM macro wrappers, which only `make lint` and `make elab` read,
+and both pass on them.
 
 | Target | What it does |
 |---|---|
@@ -100,8 +103,8 @@ listed in the known-issues document.
 | Pile-up output against float64 | 2 LSB | 1.03 LSB worst over 354,736 bins | `make test-pil` (case `pil.sweep`) |
 | Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none | `make test-hst`, `make run-top.rate_burst` |
 | Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with codes of equal chips (known issue K8), 99.5 % with chips of random height | `make test-top`, `make test-pk`, `make test-lmodel` |
-| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.6 % of lines, 99.7 % of branches, every cover point hit | `make coverage`, `make coverage-report` |
-| Mutants, 30 one-line faults | each killed, at most two waived | 29 killed, 1 waived as proved equivalent | `make mutants` |
+| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines, 99.7 % of branches, every cover point hit (commit 6e10f56) | `make check` (instrumented runs, then `make coverage-report`) |
+| Mutants, 30 one-line faults | each killed, at most two waived | 29 killed, 1 waived as proved equivalent (commit 6e10f56) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 839,814 cells, 20.70 mm2 with 7.82 mm2 of SRAM macros (commit 590c61c; the later register-block and scheduler changes not synthesized) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns | 3.672 ns slow corner, 9.008 ns fast corner; worst port path 1.640 ns (penable to pslverr), commit 590c61c | `make sta` |
 | Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch` and `mdt_pil` met (worst setup 0.224 ns, worst hold 0.088 ns); `mdt_wr` missed in both runs (global routing overflow at the macro pin edges); `mdt_reg` missed in both runs (-0.143 ns setup, then -0.432 ns on the `pslverr` through path); seven units not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
