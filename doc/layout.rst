@@ -119,21 +119,23 @@ Setting                   Value
 ``PRE_GLOBAL_ROUTE_TCL``
 ``POST_FINAL_REPORT_TCL`` ``syn/pnr/corners.tcl``, slack per corner and
                           unrouted nets
-``FASTROUTE_TCL``        ``syn/pnr/fastroute.tcl``, 35 % of Metal2 and 20 %
+``FASTROUTE_TCL``         ``syn/pnr/fastroute.tcl``, 35 % of Metal2 and 20 %
                           of Metal3 held back from the global router
 ========================= ===================================================
 
 The decap cells are left out of the fill because they break rule M1.b.
+The repair-buffer limit is raised from the default 20 % of the instances
+because the hold repair of the port paths alone needs more than that in a
+small unit (572 hold buffers in ``mdt_seq``).
 
 The platform holds back 5 % of every routing layer. In the run of
 ``mdt_sch`` with that setting the global router put 42 % of Metal2 and 38 %
 of Metal3 in use but under 5 % of Metal4 and Metal5, and the detailed router
 started from 25,995 violations, nearly all Metal2 shorts and spacing at the
-cells' pins, and took 89 minutes to clear them. Holding back more of Metal2
-and Metal3 moves long wires up. Runs from commit f1eb69d on use this setting.
-The repair-buffer limit is raised from the default 20 % of the instances
-because the hold repair of the port paths alone needs more than that in a
-small unit (572 hold buffers in ``mdt_seq``).
+cells' pins, and took 89 minutes to clear them. Runs from commit f1eb69d on
+hold back more of Metal2 and Metal3. In the run of ``mdt_pil`` the global
+router still used under 2 % of Metal4 and Metal5, but detailed routing
+started from 16,013 violations for 36,640 cells.
 
 The LEF and GDS views and the slow, typical and fast Liberty views of the
 SRAM macros come from the IHP SG13G2 SRAM library (``ADDITIONAL_LEFS``,
