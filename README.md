@@ -67,12 +67,10 @@ with a line `N passed, N failed`. `.ci/run` installs the Python packages and
 calls it.
 `make check` runs the instrumented tests and the mutants side by side, each
 with one job per core as `nproc` reports, next to lint, elaboration and the
-proofs. On an 8-core machine shared with a layout run and a synthesis,
-`.ci/run` on a fresh clone of commit 6e10f56 took 33 minutes (1,958 s) and
-ended with 265 passed, 0 failed, the seven listed known failures reported
-and not counted; the aim is half an hour. Later commits change documents
-and the SRAM macro wrappers, which only `make lint` and `make elab` read,
-and both pass on them.
+proofs. On an otherwise idle 8-core machine, `.ci/run` on a fresh clone of
+commit 331ad69 took 26 minutes (1,550 s) and ended with 265 passed, 0
+failed, the seven listed known failures reported and not counted; the aim
+is half an hour.
 
 | Target | What it does |
 |---|---|
