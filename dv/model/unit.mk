@@ -26,3 +26,8 @@ lvm_SRCS   := $(COMMON_RTL) $(LANE_RTL) $(LANE_CHK) dv/model/mdt_lane_model_pkg.
 lvm_FLAGS  := -CFLAGS -O0
 
 TESTS += lvm.pulse lvm.coded lvm.mixed lvm.auto lvm.random lvm.select
+
+# Correlation error bound of the float model against the bit-exact chain
+.PHONY: chain-bound
+chain-bound:
+	@cd dv/model && python3 chain_bound.py
