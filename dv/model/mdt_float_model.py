@@ -494,7 +494,7 @@ def detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from, c_max):
         den = max(sigma(k), floor)
         snr = math.inf if den == 0 else (c0 - mean) / den
         result.append((k, k + offset, snr))
-    return result, thresholds, allowed, cand
+    return result, thresholds, allowed, cand, largest
 
 
 # ----------------------------------------------------------------------------
@@ -514,8 +514,8 @@ def vertex_span(a, c, b, bound):
     return max(-0.5, min(offsets)), min(0.5, max(offsets))
 
 
-def classify(frame, chan, lag, rng, y, thresholds, allowed, candidates, records, sep,
-             bound):
+def classify(frame, chan, lag, rng, y, thresholds, allowed, candidates, echoes, records,
+             sep, bound):
     n = len(y)
     pair = 2.0 * bound
     head = f"MISS frame {frame} ch{chan}: float lag {lag} range {rng:.4f} value {y[lag]:.6g}"
@@ -561,7 +561,7 @@ def classify(frame, chan, lag, rng, y, thresholds, allowed, candidates, records,
     if len(records) >= 4:
         for r in records:
             j = min(max(int(math.floor(r + 0.5)), 0), n - 1)
-            if abs(j - lag) > 1:
+            if all(abs(j - e) > 1 for e in echoes):
                 rivals.append((max(y[lag] - y[j], local(j), kept(j)), j, "four largest"))
     if rivals:
         diff, j, rule = min(rivals)
@@ -639,8 +639,8 @@ def main():
                               f"{' or '.join(str(v) for v in sorted(plans))}")
                 g = seen[0][1] if seen and seen[0][1] in plans else min(plans)
                 sigma = chain_sigma(x, tplan, plans[g], log_n)
-                input_sigma = front * math.sqrt(w2) * 2.0 ** g
-                bound = chain_bound(math.hypot(sigma, input_sigma)) / 2.0 ** g
+                bound = chain_bound(sigma) / 2.0 ** g + front * float(np.sum(np.abs(
+                    frame["template"])))
             else:
                 y, gain, w1, w2, width, c_max = pulse_filter(cfg, x)
                 for _, g in seen:
@@ -648,9 +648,9 @@ def main():
                         gain_errors += 1
                         print(f"GAIN frame {frame['frame']} ch{chan}: record g {g}, "
                               f"expected {-cfg['fshift']}")
-                bound = (SIGMAS * front * math.sqrt(w2) +
-                         OUT_ROUND * 2.0 ** cfg["fshift"])
-            found, thresholds, allowed, candidates = detections(cfg, y, gain, w1, w2, width, bg, armed,
+                bound = (OUT_ROUND * 2.0 ** cfg["fshift"] +
+                         front * float(np.sum(np.abs(cfg["coef"]))))
+            found, thresholds, allowed, candidates, echoes = detections(cfg, y, gain, w1, w2, width, bg, armed,
                                                     dead_from, c_max)
             ranges = [r for r, _ in seen]
             for lag, rng, snr in found:
@@ -661,7 +661,7 @@ def main():
                     hits += 1
                     continue
                 kind = classify(frame["frame"], chan, lag, rng, y, thresholds, allowed,
-                                candidates, ranges, cfg["pksep"], bound)
+                                candidates, echoes, ranges, cfg["pksep"], bound)
                 classes[kind] += 1
 
     if total == 0:
