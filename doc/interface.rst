@@ -472,6 +472,10 @@ disables it: the threshold is then the first term alone, and the SNR
 denominator is the sigma term. The SNR of an echo is (c0 - 16 G b W1) / max(16 G
 sqrt(b W2 S / D_s), F), so no SNR is reported from a sigma below the floor.
 
+A local maximum is a sample at least as large as its left neighbour and
+larger than its right one, a missing neighbour at lag 0 or N - 1 counting as
+passed, so a flat top is reported at its last sample.
+
 Of two maxima closer than CFG_PK_SEP bins the smaller is removed, whether or
 not the larger survives, and of two equal ones the later is removed. The
 four largest remaining maxima are reported in range order, and of equal

@@ -568,6 +568,74 @@ instead of half up gained 0.8 to 1.9 dB with the register masks and about
 6 dB once fraction bits were kept after the product. The product bound from
 T_pk and three fraction bits in the inverse gave the figures of section 9.
 
+7.1 Error budget
+----------------
+
+The error of one correlation output sample is bounded statistically. A
+worst-case bound from the triangle inequality was worked out on the same
+plans and came to between 7,800 and 1,500,000 LSB on the runs of the table
+below, four to five orders of magnitude above the errors seen, so it bounds
+nothing of use. The statistical bound models every rounding of section 3 as
+an independent error of zero mean whose power is the largest the rounding
+can have, a quarter of its step squared on each part, so a complex sample
+gets q/2 with q = 1 for the forward stages, the slots of ``mdt_ffw`` and the
+template spectrum, and q = 1/64 (steps of 1/8 LSB) in ``mdt_xsp`` and
+``mdt_fiv``. The quantization of a twiddle (each part within 2^-16 of the
+exact value) adds P 2^-31 at a slot, P being the mean signal power there.
+Errors are powers per complex sample in LSB^2 of the unit in question.
+
+The following table gives how the error power E and the signal power P
+change along the chain of a job with the plan of the Interface
+Specification, section 9.1.
+
+==================================== ========================================
+Step                                 Effect
+==================================== ========================================
+butterfly stage                      E and P double
+halving (H_i > H_(i-1), HI_i >       E and P are quartered, then q/2 is added
+HI_(i-1))                            to E
+active twiddle slot                  q/2 + P 2^-31 is added to E
+product, shift s                     E_z = (E_x P_t + E_t P_x + E_x E_t) /
+                                     4^s, plus 1/128 for s > 3
+inverse input                        E_z N / 4^HI_n reaches the output
+output                               real part E_y / 2, rounding at most
+                                     1/2 LSB
+==================================== ========================================
+
+E_x and P_x belong to the data spectrum (forward plan H_x), E_t and P_t to
+the stored template spectrum (plan H_t, template entering shifted by e_t).
+E_y is the error power at the inverse output, the inverse stage and slot
+terms included. With sigma = sqrt(E_y / 2) the bound of one output sample is
+
+    B = 6 sigma + 1/2 LSB
+
+and, because the output approximates 2^g c[k], B 2^-g in the units of the
+exact correlation c[k] of template samples and U12.4 counts. The bound is
+statistical: it assumes independent roundings, and a sample may exceed it
+with a probability of the order of that of a 6-sigma normal deviation. It
+covers the transforms only, so input values that differ from the ones
+assumed (the FIRST_PHOTON correction, for example) add their own error.
+
+The bound was checked against the bit-exact model ``dv/model/sdf_fixed.py``
+by ``make chain-bound``. It runs a template job and a data job at every size
+with five templates (64 chips of 0 or 20,000, 64 chips of +12,000 or
+-12,000, 32 chips of 0 or 1, 256 chips of +32,767 or -32,767 and 64 graded
+chips) and three histograms each (low counts with two echoes, full-scale
+random counts, random corrected values), 60 runs, and compares every output
+sample with 2^g c[k] computed exactly. The following table gives the
+result.
+
+=============================== =============================================
+Figure                          Value
+=============================== =============================================
+largest error against B         0.413 of B (2.85 LSB against 6.90 LSB, 2,048
+                                points, corrected values)
+largest error                   13.6 LSB against a B of 49.7 LSB
+runs above B                    none of 60
+gain g of the chain             equal to the plan of the Interface
+                                Specification in every run
+=============================== =============================================
+
 8 Verification
 ==============
 
