@@ -48,16 +48,27 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       points they are still 83,074 and 81,330 cells (Layout document,
       section 5). The peak unit has no size parameter.
 K8    CODED ranges at the top level miss the 99 % target with templates of
-      equal chip heights: 93.5 % to 98.4 % of the float64 detections at SNR
-      10 or more are within 1/16 bin (``top.coded_2048``, ``coded_512`` and
-      four ``coded_auto`` cases of ``make test-top``), while a code with
-      chips of random height reaches 99.5 % (``top.coded_auto_1024_graded``)
-      and the lane model 150 of 150 (``lmodel.peak_coded``). Neighbouring
-      lags of the float64 correlation of equal chips tie exactly, the
-      fixed-point chain breaks the tie by rounding, and the moved maximum
-      changes which maxima survive the separation and which four are the
-      largest. Two attempts were made: the first four surviving maxima gave
-      82.4 % to 98.1 %, and the four largest give the figures above.
+      equal chip heights. With seed 1 (``make run-top.<case>``, also run by
+      ``make test-top``) the float detections at SNR 10 or more within 1/16
+      bin are 201 of 215 (93.5 %) in ``top.coded_2048``, 270 of 281 (96.1
+      %) in ``coded_512``, 182 of 185 (98.4 %) in ``coded_auto_2048_first``,
+      189 of 192 (98.4 %) in ``coded_auto_1024_multi``, 252 of 256 (98.4 %)
+      in ``coded_auto_512_first`` and 196 of 200 (98.0 %) in
+      ``coded_auto_256_multi``, while a code with chips of random height
+      reaches 191 of 192 (99.5 %, ``coded_auto_1024_graded``). The float
+      check classes every miss against the error bound B of a correlation
+      sample (Verification Plan, section 4). The classes (a, b, c) are 14, 0,
+      0 in ``coded_2048``, 11, 0, 0 in ``coded_512``, 3, 0, 0 in
+      ``coded_auto_2048_first``, 3, 0, 0 in ``coded_auto_1024_multi``, 4, 0,
+      0 in ``coded_auto_512_first``, 4, 0, 0 in ``coded_auto_256_multi`` and
+      1, 0, 0 in ``coded_auto_1024_graded``, so every miss is a selection
+      that the chain error can turn. In 28 of the 40 misses (every one of
+      the three MULTI_EVENT cases with chips of 0 and a positive height) the
+      exact correlation has two maxima of exactly equal value, the
+      specification keeps the nearer one, and the rounding of the transforms
+      decides the hardware's choice. The other 12 differ by 0.4 to 35,207
+      in correlation units, at most 24 % of the bound 2B of a difference.
+      No miss points at the RTL or the model.
 K9    The feedback delays of 32 and 64 samples of the transforms are still
       flops. At 36 and 42 bits a sample they hold 1,152 to 2,688 bits, below
       the RAM wrapper's 4,096-bit macro limit, and a RAM stage would add two

@@ -207,18 +207,71 @@ of 63 to 74 dB at 256 to 2,048 points with a 256-chip template).
 ``mdt_float_model.py`` reads the stimulus file and a frame file with the
 settings and the records read from the ring. It rebuilds each histogram
 with the acceptance rules, applies -S ln(1 - h/D), filters with
-``scipy.signal.correlate`` (PULSE) or correlates circularly with
-``numpy.fft`` (CODED), finds the background as the lower median of the
-segment sums, and selects local maxima with the threshold and detection
-floor of the Interface Specification, section 9.2, the separation rule and
-the four-echo limit of the Peak Detection datasheet. sigma is the Poisson deviation of the U12.4 data, whose variance
-is 16 times its mean, scaled by S / D_s. Ranges are refined by parabolic
+``scipy.signal.correlate`` (PULSE) and finds the background as the lower
+median of the segment sums. In CODED mode the circular correlation is summed
+directly by ``scipy.signal.correlate`` over the histogram extended by its
+first 255 bins, so integer counts and templates give exact integer values
+and exact ties, and it must agree with the ``numpy.fft`` correlation within
+10^-9 of its largest value. sigma is the Poisson deviation of the U12.4
+data, whose variance is 16 times its mean, scaled by S / D_s.
+
+The local maxima above the threshold and detection floor of the Interface
+Specification, section 9.2, come from ``scipy.signal.find_peaks`` with the
+threshold as height and plateau_size 1, run on the samples padded with minus
+infinity at both ends, so that a missing neighbour passes. Only maxima
+strictly above the threshold are kept. find_peaks reports the middle of a
+plateau, and the hardware rule (at least the left neighbour and above the
+right one) takes its last sample, so the model takes the right edge of
+every plateau. The same rule also makes the last sample of a flat step
+entered from above a maximum, which find_peaks does not report, and the
+model adds those. The list is compared with the rule evaluated directly,
+and a difference fails the check. The separation rule and the four-echo
+limit of the Peak Detection datasheet (sections 3.5 and 3.6) are then
+applied, lag 0 taking part, and ranges are refined by parabolic
 interpolation.
 
+For every CODED channel the model works out the plan of the Interface
+Specification, section 9.1: S and M from the accepted events and early
+shots, e, S_t, M_t and H_t from the template, and H_x, s, HI_i and g. T_pk
+is taken from the float64 template spectrum, and because the stored
+spectrum differs from it by the rounding of the forward transform, the plan
+is worked out for both ends of a worst-case interval around it. The gain
+field of every echo record must equal one of these gains (-CFG_FIR_SHIFT in
+PULSE mode), and a mismatch fails the check.
+
 Every float detection off the edges with an SNR of 10 or more must have an
-echo record of its channel within 1/16 bin. The script prints every miss and
-exits with an error when fewer than 99 % are met, when a line cannot be
-parsed or when there is no detection to compare.
+echo record of its channel within 1/16 bin. Each miss is printed with its
+class, judged against the error bound B of one correlation sample, which is
+the bound of the Transforms datasheet, section 7.1, divided by 2^g. In
+FIRST_PHOTON mode the corrected values that enter the chain differ from the
+float ones by up to 1.065 LSB a bin (Lane Front datasheet, section 2.2,
+measured at S = 4,095), so 1.065 times the sum of the absolute template
+samples is added to B as a worst case. In PULSE mode B is 1/2 LSB of the
+FIR output rounding plus the same input term over the coefficients. The
+classes are listed in the following table.
+
+===== ========== =============================================================
+Class Name       Rule
+===== ========== =============================================================
+a     selection  no record within one bin of the lag, and a rival lag could
+                 have won the separation or the four-largest comparison: the
+                 largest float difference the chain would have to overturn is
+                 below 2B, the bound of a difference of two samples
+b     flat top   a record within one bin of the lag lies within the vertex
+                 positions that samples moved by at most B allow for a
+                 feasible maximum there, which is always so when the
+                 curvature abs(a - 2 c0 + b) is below 4B
+c     other      every other miss, including a class a or b miss whose
+                 difference or record lies beyond the bound
+===== ========== =============================================================
+
+The script prints both values, the difference and the bound for class a,
+the curvature, 4B and the vertex span for class b, and ends with a line
+``MISS CLASSES a= b= c=``. A class c miss points at the model or the RTL
+and is investigated. The pass rule is not changed by the classes: the
+script exits with an error when fewer than 99 % of the detections are met,
+when a gain differs, when a line cannot be parsed or when there is no
+detection to compare.
 
 5 Self-Test Bench
 =================
