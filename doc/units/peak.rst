@@ -244,7 +244,7 @@ Flag   Bit  Set when
 EDGE   0    the echo's lag is an edge (section 3.5), offset 0
 HSAT   1    pil_info ``hsat``
 CLAMP  2    pil_info ``clamp``, and always together with NOBG
-ASAT   3    OR of ``fiv_sb`` asat over the channel's N data samples, 0 in a frame without a template
+ASAT   3    OR of ``fiv_sb`` asat over the channel's N data samples, 0 with NOTPL
 NOTPL  4    snapshot NOTPL bit
 NOBG   5    pil_info ``nobg``
 ====== ==== ===================================================================
@@ -252,6 +252,14 @@ NOBG   5    pil_info ``nobg``
 A channel with NOTPL or NOBG set reports no candidate and gives one no-echo
 record. Any other channel gives its echoes, or one no-echo record when it
 has none.
+
+ASAT is 0 in every NOTPL record. The samples of a NOTPL channel are
+products with whatever the template spectrum memory holds, which is
+undefined after reset, so their values and their ``asat`` side-band bits
+carry no meaning. A NOTPL record therefore holds only the channel, HSAT,
+CLAMP, NOTPL, NOBG and the FRAME number, which come from the side-band
+channel field, the channel summary and the snapshot. The NOTPL bit clears
+ASAT when the channel word is formed in r3.
 
 The record fields follow the Interface Specification, section "Records".
 An echo record has type 1, the channel of the samples, the echo index, the
@@ -418,7 +426,9 @@ into the stream. A PULSE job's gain word carries random bits, which the unit
 must ignore.
 
 The bound checkers assert range order within a channel, the echo index, at
-most four echoes, a zero gain in no-echo records, one ``pk_rec_last`` per
+most four echoes, a zero gain, index, EDGE, snr, range and amplitude in
+no-echo records, no-echo records without ASAT for every NOTPL channel, one
+``pk_rec_last`` per
 data job, threshold banks ready at each channel's first sample, at most two
 waiting summaries and weight sets and three waiting gains, a legal
 CFG_PK_SEP, room in the separation ring and the record queue, at most four
@@ -449,6 +459,10 @@ edges             lag 0, lag N - 16, above N - 16 and lag N - 1 in PULSE,
 coded_lag         CODED maxima at N - L and above, L = 0
 dead              dead window k + W >= first_dead
 nobg, notpl       no-echo records with CLAMP and NOBG, or NOTPL
+notpl_asat        NOTPL channels with ``asat`` on every sample, the first, the
+                  last or one in mid channel, with HSAT, with CLAMP and NOBG,
+                  and full-scale random samples, on both snapshot slots, and a
+                  CODED frame with a template in between that keeps ASAT
 flags             HSAT, CLAMP, ASAT in mid channel, on the first and on the
                   last sample, six equal echoes of which the nearest four
                   are kept and carry a late ASAT

@@ -48,6 +48,8 @@ module mdt_pk_chk (
   wire  [ 1:0] rec_index = pk_rec_data[9:8];
   wire  [18:0] rec_range = pk_rec_data[82:64];
   wire  [ 3:0] rec_chan = pk_rec_data[7:4];
+  wire         rec_asat = pk_rec_data[15];
+  wire         rec_notpl = pk_rec_data[16];
   wire         data_last = fiv_valid && (fiv_sb[7:6] == JOB_DATA) && fiv_sb[1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -81,6 +83,26 @@ module mdt_pk_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (pk_rec_valid && rec_none) |-> (pk_rec_data[27:20] == 8'd0))
   else $error("TEST FAILED: no-echo record with a gain");
+
+  // NOTPL records
+  // The samples of a NOTPL channel are products with a template spectrum
+  // that may never have been written, so nothing taken from them (ASAT,
+  // echoes, snr, range, amplitude) may reach the record.
+  a_rec_notpl_asat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pk_rec_valid && rec_notpl) |-> !rec_asat)
+  else $error("TEST FAILED: NOTPL record with ASAT set");
+
+  a_rec_notpl_none :
+  assert property (@(posedge clk) disable iff (!rst_n) (pk_rec_valid && rec_notpl) |-> rec_none)
+  else $error("TEST FAILED: NOTPL record of type %0h", pk_rec_data[3:0]);
+
+  a_rec_none_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pk_rec_valid && rec_none) |-> (rec_index == 2'd0 && !pk_rec_data[12] &&
+                                      pk_rec_data[63:48] == 16'd0 && rec_range == 19'd0 &&
+                                      pk_rec_data[113:96] == 18'd0))
+  else $error("TEST FAILED: no-echo record with an index, EDGE, snr, range or amplitude");
 
   a_rec_index :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -429,6 +429,66 @@ task automatic case_notpl();
   run_and_check();
 endtask
 
+// ASAT driven as an unwritten template spectrum could drive it, in NOTPL
+// frames on either snapshot slot and in a CODED frame with a template between
+task automatic case_notpl_asat();
+  pk_snap_t snap;
+  pk_job job;
+  int no_lags[$];
+  snap = snap_default(0);
+  snap.coded = 1;
+  snap.notpl = 1;
+  new_frame(snap);
+
+  // every sample, then the last, then the first with HSAT
+  job = job_default(3);
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  foreach (job.asat[i]) job.asat[i] = 1;
+  add_job(job);
+  expect_lags(0, no_lags);
+  expect_flags(0, 'h10);
+  job = job_default(4);
+  foreach (job.data[i]) job.data[i] = clamp_data(longint'($urandom_range(0, 262143)) - 131072);
+  job.asat[255] = 1;
+  add_job(job);
+  expect_lags(1, no_lags);
+  expect_flags(1, 'h10);
+  job = job_default(5);
+  job.hsat = 1;
+  add_triangle(job, 40.0, 5000.0, 3.0);
+  job.asat[0] = 1;
+  add_job(job);
+  expect_lags(2, no_lags);
+  expect_flags(2, 'h12);
+  job = job_default(6);
+  job.clamp = 1;
+  job.nobg = 1;
+  job.asat[128] = 1;
+  add_job(job);
+  expect_lags(3, no_lags);
+  expect_flags(3, 'h34);
+
+  // template present: ASAT kept
+  snap.notpl = 0;
+  new_frame(snap);
+  job = job_default(3);
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  job.asat[100] = 1;
+  add_job(job);
+  expect_lags(4, '{100});
+  expect_flags(4, 'h08);
+
+  snap.notpl = 1;
+  new_frame(snap);
+  job = job_default(3);
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  foreach (job.asat[i]) job.asat[i] = 1;
+  add_job(job);
+  expect_lags(5, no_lags);
+  expect_flags(5, 'h10);
+  run_and_check();
+endtask
+
 task automatic case_flags();
   pk_job job;
   new_frame(snap_default(0));
@@ -977,6 +1037,7 @@ task automatic run_case(string name);
     "dead": case_dead();
     "nobg": case_nobg();
     "notpl": case_notpl();
+    "notpl_asat": case_notpl_asat();
     "flags": case_flags();
     "snr": case_snr();
     "formula": formula_case();
