@@ -457,6 +457,9 @@ many              six rising peaks, of which the last four are kept (the
 edges             lag 0, lag N - 16, above N - 16 and lag N - 1 in PULSE,
                   lag 0 and N - 1 in CODED
 coded_lag         CODED maxima at N - L and above, L = 0
+coded_plateau     CODED plateaus ending at N - L and above it, a larger
+                  plateau above N - L inside SEP of a smaller maximum, which
+                  is kept, and L = N with a maximum at lag 0 and without one
 dead              dead window k + W >= first_dead
 nobg, notpl       no-echo records with CLAMP and NOBG, or NOTPL
 notpl_asat        NOTPL channels with ``asat`` on every sample, the first, the

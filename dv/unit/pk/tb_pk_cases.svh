@@ -383,6 +383,63 @@ task automatic case_coded_lag();
   run_and_check();
 endtask
 
+// Plateaus at the CODED lag limit N - L, a larger maximum above the limit
+// inside SEP of a smaller one, and L = N
+task automatic case_coded_plateau();
+  pk_snap_t snap;
+  pk_job job;
+  int no_lags[$];
+  snap = snap_default(0);
+  snap.coded = 1;
+  snap.pksep = 6;
+  new_frame(snap);
+
+  // last sample of a plateau at N - L and in mid channel
+  job = job_default(1);
+  job.len = 40;
+  job.data[99] = 3000;
+  job.data[100] = 5000;
+  job.data[101] = 5000;
+  job.data[102] = 5000;
+  job.data[103] = 3000;
+  job.data[214] = 3000;
+  job.data[215] = 5000;
+  job.data[216] = 5000;
+  job.data[217] = 3000;
+  add_job(job);
+  expect_lags(0, '{102, 216});
+
+  // plateau ending above N - L, which removes nothing
+  job = job_default(2);
+  job.len = 40;
+  job.data[212] = 2000;
+  job.data[213] = 4000;
+  job.data[214] = 2000;
+  job.data[215] = 3000;
+  job.data[216] = 5000;
+  job.data[217] = 5000;
+  job.data[218] = 3000;
+  add_job(job);
+  expect_lags(1, '{213});
+
+  // L = N leaves lag 0 only
+  job = job_default(3);
+  job.len = 256;
+  job.data[0] = 5000;
+  job.data[1] = 3000;
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(2, '{0});
+  job = job_default(4);
+  job.len = 256;
+  job.data[0] = 3000;
+  job.data[1] = 3000;
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(3, no_lags);
+  run_and_check();
+endtask
+
 task automatic case_dead();
   pk_job job;
   new_frame(snap_default(0));
@@ -1034,6 +1091,7 @@ task automatic run_case(string name);
     "many": case_many();
     "edges": case_edges();
     "coded_lag": case_coded_lag();
+    "coded_plateau": case_coded_plateau();
     "dead": case_dead();
     "nobg": case_nobg();
     "notpl": case_notpl();
