@@ -383,6 +383,63 @@ task automatic case_coded_lag();
   run_and_check();
 endtask
 
+// Plateaus at the CODED lag limit N - L, a larger maximum above the limit
+// inside SEP of a smaller one, and L = N
+task automatic case_coded_plateau();
+  pk_snap_t snap;
+  pk_job job;
+  int no_lags[$];
+  snap = snap_default(0);
+  snap.coded = 1;
+  snap.pksep = 6;
+  new_frame(snap);
+
+  // last sample of a plateau at N - L and in mid channel
+  job = job_default(1);
+  job.len = 40;
+  job.data[99] = 3000;
+  job.data[100] = 5000;
+  job.data[101] = 5000;
+  job.data[102] = 5000;
+  job.data[103] = 3000;
+  job.data[214] = 3000;
+  job.data[215] = 5000;
+  job.data[216] = 5000;
+  job.data[217] = 3000;
+  add_job(job);
+  expect_lags(0, '{102, 216});
+
+  // plateau ending above N - L, which removes nothing
+  job = job_default(2);
+  job.len = 40;
+  job.data[212] = 2000;
+  job.data[213] = 4000;
+  job.data[214] = 2000;
+  job.data[215] = 3000;
+  job.data[216] = 5000;
+  job.data[217] = 5000;
+  job.data[218] = 3000;
+  add_job(job);
+  expect_lags(1, '{213});
+
+  // L = N leaves lag 0 only
+  job = job_default(3);
+  job.len = 256;
+  job.data[0] = 5000;
+  job.data[1] = 3000;
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(2, '{0});
+  job = job_default(4);
+  job.len = 256;
+  job.data[0] = 3000;
+  job.data[1] = 3000;
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(3, no_lags);
+  run_and_check();
+endtask
+
 task automatic case_dead();
   pk_job job;
   new_frame(snap_default(0));
@@ -426,6 +483,66 @@ task automatic case_notpl();
   add_job(job);
   expect_lags(0, no_lags);
   expect_flags(0, 'h10);
+  run_and_check();
+endtask
+
+// ASAT driven as an unwritten template spectrum could drive it, in NOTPL
+// frames on either snapshot slot and in a CODED frame with a template between
+task automatic case_notpl_asat();
+  pk_snap_t snap;
+  pk_job job;
+  int no_lags[$];
+  snap = snap_default(0);
+  snap.coded = 1;
+  snap.notpl = 1;
+  new_frame(snap);
+
+  // every sample, then the last, then the first with HSAT
+  job = job_default(3);
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  foreach (job.asat[i]) job.asat[i] = 1;
+  add_job(job);
+  expect_lags(0, no_lags);
+  expect_flags(0, 'h10);
+  job = job_default(4);
+  foreach (job.data[i]) job.data[i] = clamp_data(longint'($urandom_range(0, 262143)) - 131072);
+  job.asat[255] = 1;
+  add_job(job);
+  expect_lags(1, no_lags);
+  expect_flags(1, 'h10);
+  job = job_default(5);
+  job.hsat = 1;
+  add_triangle(job, 40.0, 5000.0, 3.0);
+  job.asat[0] = 1;
+  add_job(job);
+  expect_lags(2, no_lags);
+  expect_flags(2, 'h12);
+  job = job_default(6);
+  job.clamp = 1;
+  job.nobg = 1;
+  job.asat[128] = 1;
+  add_job(job);
+  expect_lags(3, no_lags);
+  expect_flags(3, 'h34);
+
+  // template present: ASAT kept
+  snap.notpl = 0;
+  new_frame(snap);
+  job = job_default(3);
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  job.asat[100] = 1;
+  add_job(job);
+  expect_lags(4, '{100});
+  expect_flags(4, 'h08);
+
+  snap.notpl = 1;
+  new_frame(snap);
+  job = job_default(3);
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  foreach (job.asat[i]) job.asat[i] = 1;
+  add_job(job);
+  expect_lags(5, no_lags);
+  expect_flags(5, 'h10);
   run_and_check();
 endtask
 
@@ -974,9 +1091,11 @@ task automatic run_case(string name);
     "many": case_many();
     "edges": case_edges();
     "coded_lag": case_coded_lag();
+    "coded_plateau": case_coded_plateau();
     "dead": case_dead();
     "nobg": case_nobg();
     "notpl": case_notpl();
+    "notpl_asat": case_notpl_asat();
     "flags": case_flags();
     "snr": case_snr();
     "formula": formula_case();
