@@ -941,8 +941,12 @@ module tb_dv_selftest;
   // --------------------------------------------------------------------------
   // Float model script against the bit-exact model's own records
   // --------------------------------------------------------------------------
-  task automatic float_frames(input int fd, input mdt_cfg_t cfg, input int frames,
-                              input int first_id);
+  // Every line goes to the frames file and to two faulty copies: one with
+  // every echo range 40/256 bin later, one with the gain of the first CODED
+  // echo record raised by 8, which no plan of that channel can give
+  task automatic float_frames(input int fd, input int fd_shift, input int fd_gain,
+                              input mdt_cfg_t cfg, input int frames, input int first_id,
+                              inout int gain_faults);
     for (int f = 0; f < frames; f++) begin
       int first;
       first = first_id + f * int'(cfg.shots);
@@ -953,15 +957,58 @@ module tb_dv_selftest;
       foreach (u_tdc.driven_q[i]) model.add_event(u_tdc.driven_q[i]);
       model.frame_end();
       $fdisplay(fd, "FRAME %0d %0d %s", f, first, cfg_image(cfg));
+      $fdisplay(fd_shift, "FRAME %0d %0d %s", f, first, cfg_image(cfg));
+      $fdisplay(fd_gain, "FRAME %0d %0d %s", f, first, cfg_image(cfg));
       for (int c = 0; c < NC; c++)
-      foreach (model.expect_recs[c][i]) $fdisplay(fd, "REC %032h", model.expect_recs[c][i]);
+      foreach (model.expect_recs[c][i]) begin
+        logic [127:0] rec, shifted, gained;
+        rec = model.expect_recs[c][i];
+        shifted = rec;
+        gained = rec;
+        if (rec[MDT_REC_TYPE_LSB+:4] == MDT_REC_TYPE_ECHO) begin
+          shifted[MDT_REC_RANGE_LSB+:19] = rec[MDT_REC_RANGE_LSB+:19] + 19'd40;
+          if (cfg.mode[0] && gain_faults == 0) begin
+            gained[MDT_REC_GAIN_LSB+:8] = rec[MDT_REC_GAIN_LSB+:8] + 8'd8;
+            gain_faults++;
+          end
+        end
+        $fdisplay(fd, "REC %032h", rec);
+        $fdisplay(fd_shift, "REC %032h", shifted);
+        $fdisplay(fd_gain, "REC %032h", gained);
+      end
       $display("float_model: frame %0d mode %0d, %0d echoes", f, cfg.mode, model.echoes_total);
     end
   endtask
 
+  // The float check must reject a faulty frames file, and each marker (a
+  // grep pattern) must be in its output, so that it fails for the reason
+  // the case claims and not for a lack of detections
+  task automatic float_reject(input string name, input string what, input string first_marker,
+                              input string second_marker);
+    int rc;
+    string out;
+    out = {name, ".out"};
+    $fflush();
+    rc = $system(
+        $sformatf(
+            "python3 %s/dv/model/mdt_float_model.py --stim stim_float_model.txt --frames %s.txt > %s 2>&1",
+            DV_ROOT,
+            name,
+            out
+        )
+    );
+    void'($system($sformatf("cat %s", out)));
+    if (rc == 0) dv_fail($sformatf("float model accepted %s", what));
+    if ($system($sformatf("grep -q '%s' %s", first_marker, out)) != 0)
+      dv_fail($sformatf("float model output on %s lacks '%s'", what, first_marker));
+    if ($system($sformatf("grep -q '%s' %s", second_marker, out)) != 0)
+      dv_fail($sformatf("float model output on %s lacks '%s'", what, second_marker));
+    $display("check fired as expected: float model rejected %s", what);
+  endtask
+
   task automatic case_float_model();
     mdt_cfg_t cfg;
-    int fd, rc, tpl[256];
+    int fd, fd_shift, fd_gain, rc, gain_faults, tpl[256];
     int taps[16] = '{200, 600, 1000, 1400, 1600, 1400, 1000, 600, 200, 0, 0, 0, 0, 0, 0, 0};
     mdt_rng gen;
     gen = new(64'd31);
@@ -975,6 +1022,9 @@ module tb_dv_selftest;
     for (int j = 0; j < 16; j++) cfg = cfg_with_coef(cfg, j, taps[j]);
     u_tdc.open_stim("stim_float_model.txt");
     fd = $fopen("float_float_model.txt", "w");
+    fd_shift = $fopen("float_float_model_shift.txt", "w");
+    fd_gain = $fopen("float_float_model_gain.txt", "w");
+    gain_faults = 0;
     u_tdc.rng.seed(64'd5);
     u_tdc.range_lsb = 50000;
     u_tdc.dead_lsb = 40;
@@ -999,7 +1049,7 @@ module tb_dv_selftest;
 
     // PULSE, MULTI_EVENT
     fire_shots(80, 600, 1, '1);
-    float_frames(fd, cfg, 2, 0);
+    float_frames(fd, fd_shift, fd_gain, cfg, 2, 0, gain_faults);
 
     // PULSE, FIRST_PHOTON at 512 bins
     cfg.size  = MDT_SIZE_512;
@@ -1013,7 +1063,7 @@ module tb_dv_selftest;
       u_tdc.echo_pos[c][1] = 1000 + 700 + 10 * c;
     end
     fire_shots(128, 600, 1, '1);
-    float_frames(fd, cfg, 2, 80);
+    float_frames(fd, fd_shift, fd_gain, cfg, 2, 80, gain_faults);
 
     // CODED at 512 bins, 64-chip template
     for (int i = 0; i < 256; i++) begin
@@ -1026,6 +1076,8 @@ module tb_dv_selftest;
       line = "TPL";
       for (int i = 0; i < 256; i++) line = {line, $sformatf(" %0d", tpl[i])};
       $fdisplay(fd, "%s", line);
+      $fdisplay(fd_shift, "%s", line);
+      $fdisplay(fd_gain, "%s", line);
     end
     // the template is 64 samples long, so only the last six forward stages
     // grow it: those are the ones scaled
@@ -1045,10 +1097,13 @@ module tb_dv_selftest;
       u_tdc.echo_pos[c][1] = 1000 + 500 + 10 * c;
     end
     fire_shots(200, 600, 1, '1);
-    float_frames(fd, cfg, 2, 208);
+    float_frames(fd, fd_shift, fd_gain, cfg, 2, 208, gain_faults);
 
     $fclose(fd);
+    $fclose(fd_shift);
+    $fclose(fd_gain);
     u_tdc.close_stim();
+    if (gain_faults != 1) dv_fail("no CODED echo record for the gain fault");
     rc = $system(
         $sformatf(
             "python3 %s/dv/model/mdt_float_model.py --stim stim_float_model.txt --frames float_float_model.txt",
@@ -1057,32 +1112,12 @@ module tb_dv_selftest;
     );
     if (rc != 0) dv_fail($sformatf("float model comparison failed (exit %0d)", rc));
 
-    // a shifted range must be reported as a miss
-    fd = $fopen("float_float_model_bad.txt", "w");
-    cfg.size = MDT_SIZE_2048;
-    cfg.mode = 3'b100;
-    cfg.shots = 40;
-    model.frame_begin(cfg, 0, 0);
-    foreach (u_tdc.shots_q[i]) if (u_tdc.shots_q[i].id < 40) model.add_shot(u_tdc.shots_q[i]);
-    foreach (u_tdc.driven_q[i]) model.add_event(u_tdc.driven_q[i]);
-    model.frame_end();
-    $fdisplay(fd, "FRAME 0 0 %s", cfg_image(cfg));
-    for (int c = 0; c < NC; c++)
-      foreach (model.expect_recs[c][i]) begin
-        logic [127:0] r;
-        r = model.expect_recs[c][i];
-        r[MDT_REC_RANGE_LSB+:19] = r[MDT_REC_RANGE_LSB+:19] + 19'd40;
-        $fdisplay(fd, "REC %032h", r);
-      end
-    $fclose(fd);
-    rc = $system(
-        $sformatf(
-            "python3 %s/dv/model/mdt_float_model.py --stim stim_float_model.txt --frames float_float_model_bad.txt",
-            DV_ROOT
-        )
-    );
-    if (rc == 0) dv_fail("float model accepted ranges shifted by 40/256 bin");
-    $display("check fired as expected: float range comparison");
+    // The PULSE frames give no float detection at SNR 10 or more, so both
+    // faults have to show in the CODED frames
+    float_reject("float_float_model_shift", "ranges shifted by 40/256 bin", "^MISS frame ",
+                 "^FLOAT CHECK FAILED: [0-9.]* % below 99 %$");
+    float_reject("float_float_model_gain", "a gain outside the plan", "^GAIN frame 0 ch",
+                 "^FLOAT CHECK FAILED: 1 echo records whose gain differs from the plan$");
   endtask
 
   // --------------------------------------------------------------------------
