@@ -308,8 +308,10 @@ model_frame   handmade PULSE and FIRST_PHOTON frames: histogram, counts, close p
 model_coded   template jobs at every size, correlation SQNR of the model       pass
               against a float correlation at least 55 dB, gain exponent
 float_model   the float script passes on the model's own records (PULSE        pass
-              MULTI_EVENT, FIRST_PHOTON, CODED) and fails on ranges shifted by
-              40/256 bin
+              MULTI_EVENT, FIRST_PHOTON, CODED). A copy with every echo range
+              40/256 bin later fails with MISS lines and the 99 % message,
+              and a copy with one CODED gain raised by 8 fails with a GAIN
+              line and the gain message
 latency       bounds of 21,500 and 6,000 cycles, an excess caught; the         pass
               watchdog fires
 ============= ================================================================ =======
@@ -318,6 +320,16 @@ The results are from ``make test-dvself``.
 
 Note that ``float_model`` sets the model's mean and sigma exponent offsets
 to 0, so the thresholds are those of the Peak Detection datasheet.
+
+In ``float_model`` only the CODED frames give float detections at an SNR of
+10 or more, 122 of 123 of them within 1/16 bin with seeds 1 and 2 (``make
+run-dvself.float_model``). The PULSE frames have none, so the range
+comparison and both faulty copies are decided on the CODED frames, and PULSE
+ranges are compared in the top-level cases. Each faulty copy must make
+the script exit with an error, and its output must hold two markers: the
+MISS lines and the line with the percentage below 99 %, or the GAIN line and
+the line that counts one gain that differs from the plan. A copy rejected
+for another reason, such as the lack of any detection, fails the case.
 
 6 Top-Level Cases
 =================
@@ -680,8 +692,9 @@ pulse_first_2048           pass     466 s  97 s   float ranges 100 of 100
 pulse_first_512            pass     477 s  122 s  float ranges 131 of 131
 coded_2048                 fail     -      -      float ranges 201 of 215 (93.5 %), open
                                                   point 6
-coded_512                  fail     -      -      float ranges 271 of 282 (96.1 %), open
-                                                  point 6
+coded_512                  fail     -      -      float ranges 270 of 281 (96.1 %) with
+                                                  seed 1 of ``make run-top.<case>`` on
+                                                  commit a941c26, known issue K8
 rate_burst                 pass     130 s  36 s   1,920 events a frame, none lost
 dark_last_2048             pass     68 s   54 s   largest latency 21,197 cycles (limit
                                                   21,500)
@@ -705,8 +718,9 @@ saturate_coded             pass     153 s  67 s   HSAT, STAT_SAT and ASAT seen a
 dark_tail_512              fail     -      -      latency 7,226 cycles, open point 4
 coded_auto_2048_first      fail     -      -      float ranges 182 of 185 (98.4 %), open
                                                   point 6
-coded_auto_1024_multi      fail     -      -      float ranges 188 of 192 (97.9 %), open
-                                                  point 6
+coded_auto_1024_multi      fail     -      -      float ranges 189 of 192 (98.4 %) with
+                                                  seed 1 of ``make run-top.<case>`` on
+                                                  commit a941c26, known issue K8
 coded_auto_512_first       fail     -      -      float ranges 252 of 256 (98.4 %), open
                                                   point 6
 coded_auto_256_multi       fail     -      -      float ranges 196 of 200 (98.0 %), open
@@ -1059,16 +1073,11 @@ against the specification.
    issue K3.
 5. Settled. The latency bound of the Interface Specification, section
    6.2, applies to a memory that answers without stalls.
-6. With a template of equal chip heights (0 and 20,000, or +-12,000) and
-   integer histograms, neighbouring lags of the float64 correlation are
-   often exactly equal. The fixed-point chain breaks such ties by rounding,
-   so a maximum moves by one lag, which changes the separation outcome, and
-   small maxima on the rising edge of a unipolar code fill the four echo
-   slots before the main peak. The float detections then missed have SNR 10
-   to 29. With chips of random height (coded_auto_1024_graded) the figure
-   is 99.5 %. The Interface Specification does not say how a tie of
-   neighbouring correlation values is to be compared with float64. This
-   is known issue K8.
+6. Settled. The Interface Specification, section 9.2, reports a flat top
+   at its last sample, as the float model now does, and every miss is
+   classed against the error bound of a correlation sample (section 4).
+   The CODED cases with templates of equal chip heights stay below 99 %
+   (known issue K8).
 7. Section 5.2 of the Interface Specification gives the drain as one
    event every two cycles on distinct 2-bin words and one a cycle on a word
    waiting for its write. The design meets it in tdc_distinct_rate: 80
