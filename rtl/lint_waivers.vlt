@@ -7,7 +7,6 @@
 // a port cannot be sliced
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pil.v" -match "*'pil_ratio_s7'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pil.v" -match "*'pil_lprod_s12'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_fir.v"
 
 // Outputs that a parent does not need are left open by name on purpose
 lint_off -rule PINCONNECTEMPTY

@@ -65,16 +65,16 @@ module mdt_fir (
   // --------------------------------------------------------------------------
   reg signed [X_W-1:0] fir_win_x[0:MDT_TAPS-1];
   reg [MDT_SB_W-1:0] fir_win_sb[0:MDT_TAPS-1];
-  reg [MDT_TAPS-1:0] fir_win_valid;
+  reg [MDT_TAPS-1:1] fir_win_valid;
   reg fir_fire_w;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fir_win_valid <= {MDT_TAPS{1'b0}};
+      fir_win_valid <= {(MDT_TAPS - 1) {1'b0}};
       fir_fire_w    <= 1'b0;
     end else begin
       fir_fire_w <= pil_valid && fir_win_valid[1];
-      if (pil_valid) fir_win_valid <= {1'b1, fir_win_valid[MDT_TAPS-1:1]};
+      if (pil_valid) fir_win_valid <= {1'b1, fir_win_valid[MDT_TAPS-1:2]};
     end
   end
 
