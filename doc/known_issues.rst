@@ -76,8 +76,6 @@ that are not failures of a stated target.
   channel ends in a clamp bin. With all 4,095 shots on bin 0 the bound is
   about nine times the true sum, which costs about three forward halvings
   on such a channel.
-- ``mdt_pil`` carries the 40-bit job information through its 16-cycle side
-  pipeline (about 1,000 flops per lane), although it is a per-job value.
 - The plan engine of the transforms compares 76-bit bounds (about 7,000
   cells per transform pair). ``mdt_xsp`` reads a job's completed product
   shift in the first cycle it is available, so a pipeline stage added

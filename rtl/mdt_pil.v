@@ -50,8 +50,8 @@ module mdt_pil (
   localparam TSUM_EXT_W = MDT_TSUM_W + TSHIFT_MAX;
   localparam XS_INFO_FIRST = 2;
   localparam XS_INFO_LAST = 11;
-  localparam XS_WORD_FIRST = 12;
-  localparam XS_WORD_LAST = 15;
+  localparam JOB_TAG_W = 1;
+  localparam JOB_SLOTS = 1 << JOB_TAG_W;
 
   // carried fields, stages 2 to 15
   localparam C_SB_LSB = 0;
@@ -99,11 +99,10 @@ module mdt_pil (
   // --------------------------------------------------------------------------
   // Stage 1: input register
   // --------------------------------------------------------------------------
-  reg                   pil_valid_s1;
-  reg [  MDT_PIL_W-1:0] pil_raw_s1;
-  reg [   MDT_SB_W-1:0] pil_sb_s1;
-  reg [  MDT_CNT_W-1:0] pil_early_s1;
-  reg [MDT_JINFO_W-1:0] pil_info_s1;
+  reg                 pil_valid_s1;
+  reg [MDT_PIL_W-1:0] pil_raw_s1;
+  reg [ MDT_SB_W-1:0] pil_sb_s1;
+  reg [MDT_CNT_W-1:0] pil_early_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pil_valid_s1 <= 1'b0;
@@ -114,7 +113,6 @@ module mdt_pil (
     pil_raw_s1   <= lane_data;
     pil_sb_s1    <= lane_sb;
     pil_early_s1 <= lane_early;
-    pil_info_s1  <= lane_info;
   end
 
   // --------------------------------------------------------------------------
@@ -431,19 +429,38 @@ module mdt_pil (
   // One value per job, worked out on every sample alongside the datapath and
   // taken at stage 16 from the first sample only.
 
-  // Stage 2: armed shots at the frame start, D1, from the first sample's D
-  reg [MDT_SHOTS_W-1:0] pil_xs_d1_s2;
-  reg [MDT_JINFO_W-1:0] pil_xs_info  [XS_INFO_FIRST:XS_INFO_LAST];
+  // Job information table and slot tags
+  // Every lane job has at least 256 samples, so stages 1 to 11 never hold
+  // samples of more than two jobs and two slots are enough.
+  reg [JOB_TAG_W-1:0] pil_job_slot;
+  reg [MDT_JINFO_W-1:0] pil_job_info[0:JOB_SLOTS-1];
+  reg [JOB_TAG_W-1:0] pil_xs_tag_s1;
+  reg [JOB_TAG_W-1:0] pil_xs_tag[XS_INFO_FIRST:XS_INFO_LAST];
 
-  always @(posedge clk) begin
-    pil_xs_d1_s2 <= (pil_d_cur_s1 < 0) ? {MDT_SHOTS_W{1'b0}} : pil_d_cur_s1[MDT_SHOTS_W-1:0];
-    pil_xs_info[XS_INFO_FIRST] <= pil_info_s1;
-    for (stage = XS_INFO_FIRST + 1; stage <= XS_INFO_LAST; stage = stage + 1)
-    pil_xs_info[stage] <= pil_xs_info[stage-1];
+  wire pil_job_start = lane_valid && lane_sb[MDT_SB_FIRST];
+  wire [JOB_TAG_W-1:0] pil_job_tag = pil_job_start ? pil_job_slot + 1'b1 : pil_job_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pil_job_slot <= {JOB_TAG_W{1'b0}};
+    else pil_job_slot <= pil_job_tag;
   end
 
+  always @(posedge clk) begin
+    if (pil_job_start) pil_job_info[pil_job_tag] <= lane_info;
+    pil_xs_tag_s1 <= pil_job_tag;
+    pil_xs_tag[XS_INFO_FIRST] <= pil_xs_tag_s1;
+    for (stage = XS_INFO_FIRST + 1; stage <= XS_INFO_LAST; stage = stage + 1)
+    pil_xs_tag[stage] <= pil_xs_tag[stage-1];
+  end
+
+  // Stage 2: armed shots at the frame start, D1, from the first sample's D
+  reg [MDT_SHOTS_W-1:0] pil_xs_d1_s2;
+
+  always @(posedge clk)
+    pil_xs_d1_s2 <= (pil_d_cur_s1 < 0) ? {MDT_SHOTS_W{1'b0}} : pil_d_cur_s1[MDT_SHOTS_W-1:0];
+
   // Stage 3: armed shots at the channel end, D2
-  wire [MDT_ACC_W-1:0] pil_xs_acc_s2 = pil_xs_info[2][MDT_JINFO_ACC_LSB+:MDT_ACC_W];
+  wire [MDT_ACC_W-1:0] pil_xs_acc_s2 = pil_job_info[pil_xs_tag[2]][MDT_JINFO_ACC_LSB+:MDT_ACC_W];
   wire pil_xs_used_s2 = pil_xs_acc_s2 >= {{(MDT_ACC_W - MDT_SHOTS_W) {1'b0}}, pil_xs_d1_s2};
   wire [MDT_SHOTS_W-1:0] pil_xs_left_s2 = pil_xs_d1_s2 - pil_xs_acc_s2[MDT_SHOTS_W-1:0];
 
@@ -539,7 +556,8 @@ module mdt_pil (
   wire [MDT_XS_SUM_W-1:0] pil_xs_bins2_s10 = {{(MDT_XS_SUM_W - 10) {1'b0}}, 10'd512} << pil_size_s10;
   wire [MDT_XS_SUM_W-1:0] pil_xs_clamp_s10 = pil_xs_d2z_pipe[XS_INFO_LAST-1] ?
       MDT_DATA_FULL[MDT_XS_SUM_W-1:0] : {MDT_XS_SUM_W{1'b0}};
-  wire [MDT_TMAX_W-1:0] pil_xs_tmax_s10 = pil_xs_info[10][MDT_JINFO_TMAX_LSB+:MDT_TMAX_W];
+  wire [MDT_TMAX_W-1:0] pil_xs_tmax_s10 =
+      pil_job_info[pil_xs_tag[10]][MDT_JINFO_TMAX_LSB+:MDT_TMAX_W];
   wire [MDT_TMAX_W+TSHIFT_MAX-1:0] pil_xs_tmax_ext_s10 = {{TSHIFT_MAX{1'b0}}, pil_xs_tmax_s10};
 
   reg [MDT_XS_TSHIFT_W-1:0] pil_xs_tshift_s10;
@@ -563,7 +581,7 @@ module mdt_pil (
 
   // Stage 12: bounds of the job type
   wire [C_W-1:0] pil_carry_s11 = pil_carry[11];
-  wire [MDT_JINFO_W-1:0] pil_xs_info_s11 = pil_xs_info[XS_INFO_LAST];
+  wire [MDT_JINFO_W-1:0] pil_xs_info_s11 = pil_job_info[pil_xs_tag[XS_INFO_LAST]];
   wire [MDT_ACC_W-1:0] pil_xs_acc_s11 = pil_xs_info_s11[MDT_JINFO_ACC_LSB+:MDT_ACC_W];
   wire [MDT_TMAX_W-1:0] pil_xs_tmax_s11 = pil_xs_info_s11[MDT_JINFO_TMAX_LSB+:MDT_TMAX_W];
   wire [MDT_TSUM_W-1:0] pil_xs_tsum_s11 = pil_xs_info_s11[MDT_JINFO_TSUM_LSB+:MDT_TSUM_W];
@@ -597,19 +615,17 @@ module mdt_pil (
     end
   end
 
-  // Stages 13 to 16: alongside the last stages, taken with the first sample
-  reg [MDT_XS_W-1:0] pil_xs_word[XS_WORD_FIRST:XS_WORD_LAST];
+  // Stages 12 to 16: held from the first sample until it leaves
+  wire pil_xs_take_s11 = pil_valid_pipe[11] && pil_carry_s11[C_SB_LSB+MDT_SB_FIRST];
 
-  always @(posedge clk) begin
-    pil_xs_word[XS_WORD_FIRST] <= pil_xs_word_s11;
-    for (stage = XS_WORD_FIRST + 1; stage <= XS_WORD_LAST; stage = stage + 1)
-    pil_xs_word[stage] <= pil_xs_word[stage-1];
-  end
+  reg [MDT_XS_W-1:0] pil_xs_word_job;
+
+  always @(posedge clk) if (pil_xs_take_s11) pil_xs_word_job <= pil_xs_word_s11;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pil_scale <= {MDT_XS_W{1'b0}};
     else if (pil_valid_pipe[C_LAST_STAGE] && pil_carry[C_LAST_STAGE][C_SB_LSB+MDT_SB_FIRST])
-      pil_scale <= pil_xs_word[XS_WORD_LAST];
+      pil_scale <= pil_xs_word_job;
   end
 
   // --------------------------------------------------------------------------

@@ -16,7 +16,10 @@ module mdt_pil_chk (
     input logic [13:0] d_run,
     input logic [11:0] z_int_s8,
     input logic        live_s15,
-    input logic        csat_s15
+    input logic        csat_s15,
+    input logic        job_tag,
+    input logic        job_tag_s11,
+    input logic        word_take
 );
 
   localparam int SB_FIRST = 0;
@@ -100,6 +103,60 @@ module mdt_pil_chk (
   else $error("TEST FAILED: pil_scale of a template job above the limit (%m)");
 
   // --------------------------------------------------------------------------
+  // Per-job table slot and held bounds
+  // --------------------------------------------------------------------------
+  // A sample reads its job's table slot up to stage 11, and the first sample
+  // reads the held bounds at stage 15.
+  localparam int SLOT_LAST = 11;
+  localparam int WORD_LAST = 15;
+
+  logic in_slot;
+  logic [WORD_LAST:1] flight_valid;
+  logic [WORD_LAST:1] flight_first;
+  logic [SLOT_LAST:1] flight_slot;
+  logic [SLOT_LAST-1:1] slot_busy;
+
+  wire enter_slot = in_start ? job_tag : in_slot;
+  wire [WORD_LAST-1:SLOT_LAST+1] word_waiting =
+      flight_valid[WORD_LAST-1:SLOT_LAST+1] & flight_first[WORD_LAST-1:SLOT_LAST+1];
+
+  always_comb
+    for (int stage = 1; stage < SLOT_LAST; stage++)
+      slot_busy[stage] = flight_valid[stage] && flight_slot[stage] == job_tag;
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_start |-> slot_busy == '0)
+  else $error("TEST FAILED: mdt_pil job slot written under a sample of its job (%m)");
+
+  a_slot_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_valid[SLOT_LAST] |-> job_tag_s11 == flight_slot[SLOT_LAST])
+  else $error("TEST FAILED: mdt_pil job slot lost on the way to stage 11 (%m)");
+
+  a_word_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_take == (flight_valid[SLOT_LAST] && flight_first[SLOT_LAST]))
+  else $error("TEST FAILED: mdt_pil job bounds taken away from a first sample (%m)");
+
+  a_word_free :
+  assert property (@(posedge clk) disable iff (!rst_n) word_take |-> word_waiting == '0)
+  else $error("TEST FAILED: mdt_pil job bounds written before the first sample left (%m)");
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_slot      <= 1'b0;
+      flight_valid <= '0;
+      flight_first <= '0;
+      flight_slot  <= '0;
+    end else begin
+      if (lane_valid) in_slot <= enter_slot;
+      flight_valid <= {flight_valid[WORD_LAST-1:1], lane_valid};
+      flight_first <= {flight_first[WORD_LAST-1:1], in_start};
+      flight_slot  <= {flight_slot[SLOT_LAST-1:1], enter_slot};
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Datapath invariants, also proved by the pile-up formal run
   // --------------------------------------------------------------------------
   a_armed_range :
@@ -166,5 +223,8 @@ bind mdt_pil mdt_pil_chk u_mdt_pil_chk (
     .d_run         (pil_d_run),
     .z_int_s8      (pil_z_s8[32:21]),
     .live_s15      (pil_live_s15),
-    .csat_s15      (pil_csat_s15)
+    .csat_s15      (pil_csat_s15),
+    .job_tag       (pil_job_tag),
+    .job_tag_s11   (pil_xs_tag[XS_INFO_LAST]),
+    .word_take     (pil_xs_take_s11)
 );
