@@ -319,7 +319,9 @@ and is not interpolated; HSAT, a bin of the channel's histogram was at 4,095;
 CLAMP, the pile-up correction reached a zero denominator and later bins are
 dead; ASAT, an arithmetic stage saturated on the channel's data; NOTPL, a
 CODED frame without a valid template; NOBG, no background segment was free of
-dead bins, so no threshold exists and no echo is reported.
+dead bins, so no threshold exists and no echo is reported. ASAT is 0 in a
+NOTPL record, because the transforms of such a frame run on template spectrum
+RAM that no template job has written since reset.
 
 The following table gives the frame record.
 

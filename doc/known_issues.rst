@@ -108,6 +108,3 @@ that are not failures of a stated target.
   and CFG_BINS resets to 2,048. A reduced build must be given frame sizes
   up to ``MAX_BINS`` only. A bound checker of the transforms flags a larger
   frame in simulation.
-- The ASAT flag of a NOTPL record depends on template spectrum RAM that
-  reset leaves undefined. The specification gives no rule for it, and the
-  testbenches do not compare it.

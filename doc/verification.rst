@@ -192,9 +192,8 @@ frame is held. Cases whose rate is within the specification expect zero
 drops. The stall cycles of a frame record are checked against STAT_STALL
 only (frames with a nonzero stall field).
 
-In NOTPL frames the ASAT flag is not compared, because the Peak Detection
-datasheet takes it from the transforms, which then use template spectrum
-RAM contents that reset leaves undefined.
+In NOTPL records the model gives ASAT 0 (Interface Specification, section
+7), and the flag is compared like every other bit of the record.
 
 The model was checked in the self-test bench on handmade frames against
 values worked out by hand, on the datasheet case D - h = 1, h = 619, S = 620
@@ -993,8 +992,9 @@ against the specification.
 1. Settled. The Peak Detection datasheet scales the mean term by
    2^(e + 4) and takes y = x + e, as the Interface Specification, section
    9.2, requires.
-2. The NOTPL records' ASAT flag follows undefined template spectrum RAM.
-   Proposed: ASAT is 0 in NOTPL records.
+2. Settled. The Interface Specification, section 7, makes ASAT 0 in a
+   NOTPL record, so the flag no longer follows template spectrum RAM that
+   reset leaves undefined.
 3. Settled. The Interface Specification, section 5.3, makes cycle F + K
    the last cycle that takes an event.
 4. The latency is measured from the last accepted timestamp. When the last

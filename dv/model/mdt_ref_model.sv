@@ -865,6 +865,7 @@ package mdt_ref_pkg;
       flags = 8'h0;
       flags[MDT_RFLAG_HSAT] = hsat[c];
       flags[MDT_RFLAG_CLAMP] = clamp[c] | nobg[c];
+      // ASAT is 0 in a NOTPL record, whatever the transforms saw
       flags[MDT_RFLAG_ASAT] = asat[c] && !notpl;
       flags[MDT_RFLAG_NOTPL] = notpl;
       flags[MDT_RFLAG_NOBG] = nobg[c];
@@ -951,21 +952,10 @@ package mdt_ref_pkg;
     // ========================================================================
     int checked_records;
 
-    // Mask of record bits the model predicts. In NOTPL frames the ASAT flag
-    // follows template spectrum RAM contents that reset leaves undefined.
-    function logic [127:0] compare_mask();
-      logic [127:0] m;
-      m = '1;
-      // every field is defined, ASAT of a frame without a template is 0
-      return m;
-    endfunction
-
     // recs: channel records of this frame in ring order. With drops, later
     // records of a channel may be missing, never reordered or changed.
     function void check_channel_records(logic [127:0] recs[$], int dropped);
       int got[NC];
-      logic [127:0] mask;
-      mask = compare_mask();
       for (int c = 0; c < NC; c++) got[c] = 0;
       foreach (recs[i]) begin
         logic [127:0] r;
@@ -978,12 +968,11 @@ package mdt_ref_pkg;
           dv_fail($sformatf("frame %0d: record of frame %0d inside it", frame_no, rec_frame(r)));
         if (!cfg.chen[c])
           dv_fail($sformatf("frame %0d: record of disabled channel %0d", frame_no, c));
-        while (dropped > 0 && got[c] < expect_recs[c].size() &&
-               (expect_recs[c][got[c]] & mask) != (r & mask))
+        while (dropped > 0 && got[c] < expect_recs[c].size() && expect_recs[c][got[c]] != r)
         got[c]++;
         if (got[c] >= expect_recs[c].size())
           dv_fail($sformatf("frame %0d ch%0d: extra record %s", frame_no, c, rec_image(r)));
-        if ((expect_recs[c][got[c]] & mask) != (r & mask))
+        if (expect_recs[c][got[c]] != r)
           dv_fail($sformatf(
                   "frame %0d ch%0d: record %s, expected %s",
                   frame_no,

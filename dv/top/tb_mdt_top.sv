@@ -491,8 +491,7 @@ module tb_mdt_top;
       int c;
       c = rec_chan(recs[i]);
       if (got[c] >= model.expect_recs[c].size()) return 0;
-      if ((model.expect_recs[c][got[c]] & model.compare_mask()) != (recs[i] & model.compare_mask()))
-        return 0;
+      if (model.expect_recs[c][got[c]] != recs[i]) return 0;
       got[c]++;
     end
     for (int c = 0; c < NC; c++) if (got[c] != model.expect_recs[c].size()) return 0;
