@@ -610,6 +610,32 @@ this scan and while a template job reads the committed buffer, no template
 job starts before the scan is over, and LOAD_TPL while STATUS.TPL_JOB is
 high gets PSLVERR and changes nothing.
 
+10.3.1 Template loading
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The correlation of section 9 holds the main return at the echo's lag,
+sidelobes at the lags where the code overlaps a shifted copy of itself, and
+the mean term 16 G b W1 of section 9.2, which the threshold adds and the SNR
+takes off. How an on-off keyed code of L chips, K of them ones, is loaded decides
+the sidelobes and the mean term. The following table gives both for photons
+that arrive on the ones chips, with the main return taken as 1.
+
+========== ================================ ==========
+Template   Sidelobes of a random code       W1
+========== ================================ ==========
+0 and 1    about 1/2 (K/2 ones overlap)     K
++A and -A  near 0                           A (2K - L)
+========== ================================ ==========
+
+Firmware should load an on-off keyed code as a zero-sum template: +A on the
+ones chips and -A on the zeros chips, with a balanced code (K = L/2), so
+that W1 and the mean term are exactly 0. A is at most 32,767, because
+-32,768 has no positive counterpart. With a 0 and 1 template many sidelobe
+maxima pass the threshold with nearly equal heights, and the four largest
+maxima of section 9.2 are then chosen among them. Against a 0 and A
+template of the same code the zero-sum template doubles W2, so the sigma
+term is sqrt(2) times larger for the same main return.
+
 11 Interrupts
 =============
 
