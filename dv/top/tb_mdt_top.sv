@@ -399,6 +399,23 @@ module tb_mdt_top;
     tpl[chips-1] = 20000;
   endfunction
 
+  // Balanced code of +amp and -amp chips in random order, so that the
+  // template sums to exactly zero
+  function automatic void tpl_balanced(output int tpl[MDT_TPL_LEN], input int chips, input int amp,
+                                       input longint seed);
+    mdt_rng gen;
+    gen = new(seed);
+    for (int i = 0; i < MDT_TPL_LEN; i++) tpl[i] = 0;
+    for (int i = 0; i < chips; i++) tpl[i] = (i < chips / 2) ? amp : -amp;
+    for (int i = chips - 1; i > 0; i--) begin
+      int j, keep;
+      j      = gen.below(i + 1);
+      keep   = tpl[i];
+      tpl[i] = tpl[j];
+      tpl[j] = keep;
+    end
+  endfunction
+
   // Photons follow the chips of the template that are above zero
   task automatic code_follow(input int tpl[MDT_TPL_LEN], input int chips, input int chip_lsb);
     u_tdc.code_len      = chips;
@@ -1434,18 +1451,50 @@ module tb_mdt_top;
   task automatic case_coded_low(input int size, input bit first, input bit auto_scale,
                                 input int shots, input int frames, input int chips, input int high,
                                 input int low);
-    mdt_cfg_t cfg;
     int tpl[MDT_TPL_LEN];
+    if (high < 0) tpl_graded(tpl, chips, 64'd2000 + 64'(size));
+    else tpl_make(tpl, chips, high, low, 64'd1000 + 64'(size));
+    if (shots >= 400)
+      coded_low_run(size, first, auto_scale, shots, frames, chips, tpl, first ? 0.6 : 1.0,
+                    first ? 0.5 : 2.0);
+    else coded_low_run(size, first, auto_scale, shots, frames, chips, tpl, 1.0, 3.0);
+  endtask
+
+  // Zero-sum template: +amp on the chips that carry photons, -amp on the
+  // others, with the automatic schedule and the float ranges. The echoes are
+  // two (FIRST_PHOTON) and three times those of the 0/1 cases, because with
+  // the 2 LSB echo spread over 1 LSB chips only about a fifth of the photons
+  // add to the main return, and the strongest lag of a channel stays near
+  // SNR 9 with the weaker echoes.
+  task automatic case_coded_zs(input int size, input bit first, input int frames, input int chips,
+                               input int amp);
+    int tpl[MDT_TPL_LEN];
+    int sum, ones;
+    tpl_balanced(tpl, chips, amp, 64'd3000 + 64'(size) + 64'(first));
+    sum  = 0;
+    ones = 0;
+    for (int i = 0; i < MDT_TPL_LEN; i++) begin
+      sum += tpl[i];
+      ones += (tpl[i] > 0);
+    end
+    if (sum != 0 || ones != chips / 2 || tpl[chips-1] == 0)
+      dv_fail($sformatf("template of %0d chips: sum %0d, %0d chips at +%0d", chips, sum, ones, amp));
+    $display("zero-sum template: %0d chips of +-%0d, %0d at +%0d", chips, amp, ones, amp);
+    coded_low_run(size, first, 1, 400, frames, chips, tpl, first ? 1.2 : 3.0, first ? 0.5 : 2.0);
+  endtask
+
+  task automatic coded_low_run(input int size, input bit first, input bit auto_scale,
+                               input int shots, input int frames, input int chips,
+                               input int tpl[MDT_TPL_LEN], input real echo_mean,
+                               input real ambient);
+    mdt_cfg_t cfg;
     cfg = coded_low_cfg(size, first, auto_scale, shots);
     if (auto_scale) float_open();
     configure(cfg);
     ring_default(1024);
     enable_irqs();
-    if (high < 0) tpl_graded(tpl, chips, 64'd2000 + 64'(size));
-    else tpl_make(tpl, chips, high, low, 64'd1000 + 64'(size));
     load_template(tpl);
-    if (shots >= 400) photons_coded(cfg, tpl, chips, first ? 0.6 : 1.0, first ? 0.5 : 2.0);
-    else photons_coded(cfg, tpl, chips, 1.0, 3.0);
+    photons_coded(cfg, tpl, chips, echo_mean, ambient);
     start_run();
     run_frames(frames);
     stop_and_drain();
@@ -1852,9 +1901,18 @@ module tb_mdt_top;
       "coded_mask_1024_first": case_coded_low(MDT_SIZE_1024, 1, 0, 100, 2, 64, 8000, 0);
       "coded_mask_512_multi": case_coded_low(MDT_SIZE_512, 0, 0, 100, 3, 32, 8000, 0);
       "coded_mask_256_first": case_coded_low(MDT_SIZE_256, 1, 0, 100, 3, 32, 8000, 0);
+      "coded_zs_256_multi": case_coded_zs(MDT_SIZE_256, 0, 3, 32, 32767);
+      "coded_zs_256_first": case_coded_zs(MDT_SIZE_256, 1, 3, 32, 1);
+      "coded_zs_512_multi": case_coded_zs(MDT_SIZE_512, 0, 3, 32, 8000);
+      "coded_zs_512_first": case_coded_zs(MDT_SIZE_512, 1, 3, 64, 20000);
+      "coded_zs_1024_multi": case_coded_zs(MDT_SIZE_1024, 0, 2, 64, 12000);
+      "coded_zs_1024_first": case_coded_zs(MDT_SIZE_1024, 1, 2, 32, 100);
+      "coded_zs_2048_multi": case_coded_zs(MDT_SIZE_2048, 0, 2, 64, 16384);
+      "coded_zs_2048_first": case_coded_zs(MDT_SIZE_2048, 1, 2, 64, 32767);
       default: ;
     endcase
-    if (dv_contains(test_name, "coded_auto_") || dv_contains(test_name, "coded_mask_"))
+    if (dv_contains(test_name, "coded_auto_") || dv_contains(test_name, "coded_mask_") ||
+        dv_contains(test_name, "coded_zs_"))
       case_done = 1;
   end
 
@@ -2048,6 +2106,14 @@ module tb_mdt_top;
                             "coded_mask_1024_first",
                             "coded_mask_512_multi",
                             "coded_mask_256_first",
+                            "coded_zs_256_multi",
+                            "coded_zs_256_first",
+                            "coded_zs_512_multi",
+                            "coded_zs_512_first",
+                            "coded_zs_1024_multi",
+                            "coded_zs_1024_first",
+                            "coded_zs_2048_multi",
+                            "coded_zs_2048_first",
                             "coded_mixed_2048",
                             "coded_switch_512",
                             "coded_first_used_512",

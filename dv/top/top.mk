@@ -38,7 +38,10 @@ TOP_CASES := pulse_multi_2048 pulse_multi_512 pulse_first_2048 pulse_first_512 \
              axi_error shot_timeout pileup saturate_coded dark_tail_512 \
              coded_auto_2048_first coded_auto_1024_multi coded_auto_512_first \
              coded_auto_256_multi coded_auto_1024_graded coded_mask_2048_multi coded_mask_1024_first \
-             coded_mask_512_multi coded_mask_256_first coded_mixed_2048 coded_switch_512 \
+             coded_mask_512_multi coded_mask_256_first \
+             coded_zs_256_multi coded_zs_256_first coded_zs_512_multi coded_zs_512_first \
+             coded_zs_1024_multi coded_zs_1024_first coded_zs_2048_multi coded_zs_2048_first \
+             coded_mixed_2048 coded_switch_512 \
              coded_first_used_512 tpl_busy_1024 coded_stop_2048 pulse_first_2048_floor_off regs_limits \
              long_random regs_map reset_alone reset_traffic reset_first_cycle tdc_overflow \
              tdc_distinct_rate
