@@ -58,6 +58,20 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       changes which maxima survive the separation and which four are the
       largest. Two attempts were made: the first four surviving maxima gave
       82.4 % to 98.1 %, and the four largest give the figures above.
+
+      A balanced code loaded as a zero-sum template (Interface
+      Specification, section 10.3.1) has sidelobes near zero, but the
+      float64 correlation of chips of one magnitude still takes integer
+      values in MULTI_EVENT frames and nearly equal ones in FIRST_PHOTON
+      frames. Every miss of the ``coded_zs`` cases is a maximum whose
+      neighbour within CFG_PK_SEP, or whose rival for the fourth place,
+      has the same or nearly the same float64 height. Three of the eight
+      cases miss the target, with the same figures for seeds 1 and 2
+      (``make run-top.<case> SEEDS="1 2"``):
+
+      - ``top.coded_zs_512_first``: 64 of 65 (98.46 %)
+      - ``top.coded_zs_512_multi``: 180 of 183 (98.36 %)
+      - ``top.coded_zs_2048_multi``: 190 of 192 (98.96 %)
 K9    The feedback delays of 32 and 64 samples of the transforms are still
       flops. At 36 and 42 bits a sample they hold 1,152 to 2,688 bits, below
       the RAM wrapper's 4,096-bit macro limit, and a RAM stage would add two

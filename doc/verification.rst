@@ -335,8 +335,11 @@ The cases of the following table cover the per-job transform schedule, the
 detection floor and the template buffer. Unless noted they run CODED frames
 at 1 LSB bins with a gate of 200, CFG_PERIOD 64, dither, a coded echo and
 half an echo per channel, ambient light and foreign lidar. The coded_auto
-cases require that no record carries ASAT and compare the ranges with the
-float model. The coded_mask cases use the masks of coded_2048
+and coded_zs cases require that no record carries ASAT and compare the
+ranges with the float model. The coded_zs cases load a balanced on-off
+keyed code of random chip order as a zero-sum template (Interface
+Specification, section 10.3.1), +A on the chips that the photons follow and
+-A on the others, and check that the template sums to zero. The coded_mask cases use the masks of coded_2048
 (CFG_SCALE_FWD 0x03C, CFG_SCALE_INV 0x180, CFG_SCALE_XSP 9) and are
 compared bit-exactly only. Since CFG_SCALE_FWD.AUTO is set at reset, the
 cases of the first table that run CODED frames use the automatic schedule,
@@ -355,6 +358,22 @@ coded_auto_256_multi       AUTO, MULTI_EVENT, 400 shots, 32 chips of
                            +-32,767; float ranges
 coded_auto_1024_graded     AUTO, MULTI_EVENT, 400 shots, 64 chips of random
                            height from 1,000 to 32,767; float ranges
+coded_zs_256_multi         AUTO, MULTI_EVENT, 400 shots, zero-sum template
+                           of 32 chips of +-32,767; float ranges
+coded_zs_256_first         AUTO, FIRST_PHOTON, 400 shots, zero-sum, 32
+                           chips of +-1; float ranges
+coded_zs_512_multi         AUTO, MULTI_EVENT, 400 shots, zero-sum, 32 chips
+                           of +-8,000; float ranges
+coded_zs_512_first         AUTO, FIRST_PHOTON, 400 shots, zero-sum, 64
+                           chips of +-20,000; float ranges
+coded_zs_1024_multi        AUTO, MULTI_EVENT, 400 shots, zero-sum, 64 chips
+                           of +-12,000; float ranges
+coded_zs_1024_first        AUTO, FIRST_PHOTON, 400 shots, zero-sum, 32
+                           chips of +-100; float ranges
+coded_zs_2048_multi        AUTO, MULTI_EVENT, 400 shots, zero-sum, 64 chips
+                           of +-16,384; float ranges
+coded_zs_2048_first        AUTO, FIRST_PHOTON, 400 shots, zero-sum, 64
+                           chips of +-32,767; float ranges
 coded_mask_2048_multi      AUTO clear, MULTI_EVENT, 100 shots
 coded_mask_1024_first      AUTO clear, FIRST_PHOTON, 100 shots
 coded_mask_512_multi       AUTO clear, MULTI_EVENT, 100 shots
@@ -702,6 +721,27 @@ check flow's start-up code moved to ``-O0`` (section 8.1). It gave 39
 passed, 0 failed and 7 known failures in 786 s. coded_stop_2048 passed with
 seeds 1 and 2 on its own. ``make test-dvself`` passed all 11 cases with
 seeds 1 to 6.
+
+The coded_zs cases were added after that run. The following table gives
+their results with seeds 1 and 2 (``make run-top.<case> SEEDS="1 2"``) on
+the bench of commit dd9f779. Every record of every frame was bit-exact with
+the model and no record carried ASAT. Both seeds gave the same float
+figures, and the misses that the float check printed are listed in known
+issue K8. Wall is the simulator's wall time of seed 1, with two cases at a
+time on a shared machine.
+
+=================== ======== ====== ==================================
+Case                Result   Wall   Note
+=================== ======== ====== ==================================
+coded_zs_256_multi  pass     102 s  float ranges 224 of 226 (99.12 %)
+coded_zs_256_first  pass     108 s  float ranges 52 of 52
+coded_zs_512_multi  fail     -      float ranges 180 of 183 (98.36 %)
+coded_zs_512_first  fail     -      float ranges 64 of 65 (98.46 %)
+coded_zs_1024_multi pass     89 s   float ranges 192 of 192
+coded_zs_1024_first pass     85 s   float ranges 141 of 141
+coded_zs_2048_multi fail     -      float ranges 190 of 192 (98.96 %)
+coded_zs_2048_first pass     99 s   float ranges 158 of 158
+=================== ======== ====== ==================================
 
 6.2 Random initial state
 ------------------------
