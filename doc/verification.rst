@@ -1053,9 +1053,12 @@ against the specification.
    small maxima on the rising edge of a unipolar code fill the four echo
    slots before the main peak. The float detections then missed have SNR 10
    to 29. With chips of random height (coded_auto_1024_graded) the figure
-   is 99.5 %. The Interface Specification does not say how a tie of
-   neighbouring correlation values is to be compared with float64. This
-   is known issue K8.
+   is 99.5 %. Zero-sum templates of a balanced code (the coded_zs cases)
+   remove the large sidelobes but keep the ties: their misses are again
+   equal or nearly equal float64 maxima within CFG_PK_SEP or at the fourth
+   place, and three of the eight cases stay below 99 %. The Interface
+   Specification does not say how a tie of neighbouring correlation values
+   is to be compared with float64. This is known issue K8.
 7. Section 5.2 of the Interface Specification gives the drain as one
    event every two cycles on distinct 2-bin words and one a cycle on a word
    waiting for its write. The design meets it in tdc_distinct_rate: 80
