@@ -319,7 +319,9 @@ and is not interpolated; HSAT, a bin of the channel's histogram was at 4,095;
 CLAMP, the pile-up correction reached a zero denominator and later bins are
 dead; ASAT, an arithmetic stage saturated on the channel's data; NOTPL, a
 CODED frame without a valid template; NOBG, no background segment was free of
-dead bins, so no threshold exists and no echo is reported.
+dead bins, so no threshold exists and no echo is reported. ASAT is 0 in a
+NOTPL record, because the transforms of such a frame run on template spectrum
+RAM that no template job has written since reset.
 
 The following table gives the frame record.
 
@@ -611,6 +613,32 @@ cycles) to find TMAX and TSUM (section 9.1). STATUS.TPL_JOB is high during
 this scan and while a template job reads the committed buffer, no template
 job starts before the scan is over, and LOAD_TPL while STATUS.TPL_JOB is
 high gets PSLVERR and changes nothing.
+
+10.3.1 Template loading
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The correlation of section 9 holds the main return at the echo's lag,
+sidelobes at the lags where the code overlaps a shifted copy of itself, and
+the mean term 16 G b W1 of section 9.2, which the threshold adds and the SNR
+takes off. How an on-off keyed code of L chips, K of them ones, is loaded decides
+the sidelobes and the mean term. The following table gives both for photons
+that arrive on the ones chips, with the main return taken as 1.
+
+========== ================================ ==========
+Template   Sidelobes of a random code       W1
+========== ================================ ==========
+0 and 1    about 1/2 (K/2 ones overlap)     K
++A and -A  near 0                           A (2K - L)
+========== ================================ ==========
+
+Firmware should load an on-off keyed code as a zero-sum template: +A on the
+ones chips and -A on the zeros chips, with a balanced code (K = L/2), so
+that W1 and the mean term are exactly 0. A is at most 32,767, because
+-32,768 has no positive counterpart. With a 0 and 1 template many sidelobe
+maxima pass the threshold with nearly equal heights, and the four largest
+maxima of section 9.2 are then chosen among them. Against a 0 and A
+template of the same code the zero-sum template doubles W2, so the sigma
+term is sqrt(2) times larger for the same main return.
 
 11 Interrupts
 =============
