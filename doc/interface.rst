@@ -113,7 +113,9 @@ arrives, is ignored. After reset the histogram banks are swept to zero for
 accesses are served, and a RUN command written during the sweep takes effect
 when the sweep ends. The sweep is MAX_BINS / 2 cycles long, where MAX_BINS is
 the top's parameter (2,048 in the shipped build), so a reduced build made for
-layout or gate-level runs sweeps for fewer cycles.
+layout or gate-level runs sweeps for fewer cycles. Such a build also refuses
+a CFG_BINS write above MAX_BINS with PSLVERR, and CFG_BINS resets to
+MAX_BINS in it.
 
 ``pready`` comes from a flop behind the synchronized reset, so it is also low
 in the first cycle after the block leaves reset, and a transfer whose access
@@ -510,7 +512,8 @@ Offset    Name              Access Reset        Legal values and meaning
 0x020     CFG_MODE          RW     0            bit 0 CODED (else PULSE),
                                                 1 FIRST_PHOTON (else MULTI_EVENT),
                                                 2 DITHER
-0x024     CFG_BINS          RW     2048         256, 512, 1024 or 2048
+0x024     CFG_BINS          RW     2048         256, 512, 1024 or 2048, at most
+                                                MAX_BINS (section 3)
 0x028     CFG_BINW          RW     1            1, 2, 4 or 8 TDC LSBs
 0x02C     CFG_GATE          RW     0            0 to 65,535 TDC LSBs
 0x030     CFG_SHOTS         RW     400          1 to 4,095

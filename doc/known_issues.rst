@@ -104,10 +104,6 @@ that are not failures of a stated target.
   flag that starts at 0 instead of using ``$past``, whose register starts
   from a random value. With these changes the top-level cases passed with
   seeds 3 to 6 except the listed known failures. CI runs seeds 1 and 2.
-- The register block accepts every CFG_BINS size whatever ``MAX_BINS`` is,
-  and CFG_BINS resets to 2,048. A reduced build must be given frame sizes
-  up to ``MAX_BINS`` only. A bound checker of the transforms flags a larger
-  frame in simulation.
 - The ASAT flag of a NOTPL record depends on template spectrum RAM that
   reset leaves undefined. The specification gives no rule for it, and the
   testbenches do not compare it.

@@ -56,6 +56,7 @@ module mdt_reg (
 
   parameter NUM_CHANNELS = 16;
   parameter NUM_LANES = 2;
+  parameter MAX_BINS = 2048;
 
   localparam NC = NUM_CHANNELS;
   localparam NL = NUM_LANES;
@@ -96,6 +97,10 @@ module mdt_reg (
 
   localparam [MDT_COEF_W-1:0] RST_COEF = {MDT_COEF_W{1'b0}};
   localparam [31:0] BINS_MIN = 32'd256;
+
+  // A reduced build resets CFG_BINS to its largest legal size, MAX_BINS
+  localparam [MDT_SIZE_W-1:0] RST_SIZE = (MAX_BINS >= 2048) ? MDT_SIZE_2048
+      : (MAX_BINS >= 1024) ? MDT_SIZE_1024 : (MAX_BINS >= 512) ? MDT_SIZE_512 : MDT_SIZE_256;
   localparam [31:0] RING_SIZE_MIN = 32'd2;
   localparam [31:0] PKSEP_MAX = {{(32 - MDT_PKSEP_W) {1'b0}}, MDT_PKSEP_MAX};
 
@@ -467,8 +472,9 @@ module mdt_reg (
     if (reg_sel_s1[SEL_MODE])
       reg_legal = (reg_wval_s1[31:MDT_MODE_W] == {(32 - MDT_MODE_W) {1'b0}});
     if (reg_sel_s1[SEL_BINS]) begin
-      reg_legal = (reg_wval_s1 == 32'd256) || (reg_wval_s1 == 32'd512)
-          || (reg_wval_s1 == 32'd1024) || (reg_wval_s1 == 32'd2048);
+      reg_legal = (reg_wval_s1 == 32'd256) || ((MAX_BINS >= 512) && (reg_wval_s1 == 32'd512))
+          || ((MAX_BINS >= 1024) && (reg_wval_s1 == 32'd1024))
+          || ((MAX_BINS >= 2048) && (reg_wval_s1 == 32'd2048));
     end
     if (reg_sel_s1[SEL_BINW]) begin
       reg_legal = (reg_wval_s1 == 32'd1) || (reg_wval_s1 == 32'd2)
@@ -547,7 +553,7 @@ module mdt_reg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_cfg_mode <= MDT_RST_MODE;
-      reg_cfg_size <= MDT_RST_SIZE;
+      reg_cfg_size <= RST_SIZE;
       reg_cfg_binw <= MDT_RST_BINW;
       reg_cfg_gate <= MDT_RST_GATE;
       reg_cfg_shots <= MDT_RST_SHOTS;

@@ -200,7 +200,8 @@ module mdt_top (
   // --------------------------------------------------------------------------
   mdt_reg #(
       .NUM_CHANNELS(NC),
-      .NUM_LANES   (NL)
+      .NUM_LANES   (NL),
+      .MAX_BINS    (MAX_BINS)
   ) u_reg (
       .clk             (clk),
       .rst_n           (rst_sync_n),

@@ -84,7 +84,8 @@ width.
 =============== ============================ ====================================
 Register        Legal values                 Reason
 =============== ============================ ====================================
-CFG_BINS        256, 512, 1,024, 2,048       transform sizes
+CFG_BINS        256, 512, 1,024, 2,048, at   transform sizes the build holds
+                most ``MAX_BINS``
 CFG_BINW        1, 2, 4, 8                   shift of the bin mapping
 CFG_SHOTS       1 to 4,095                   12-bit shot counter
 CFG_PERIOD      32 to 65,535                 shortest shot period
@@ -108,7 +109,9 @@ every gate end inside the timeout whatever the other settings are.
 ------------
 
 CFG_BINS and CFG_BINW are stored as 2-bit codes and read back as the
-written values. ``reg_cfg`` carries the settings at the MDT_CFG_* offsets of
+written values. CFG_BINS resets to 2,048, or to ``MAX_BINS`` where the top's
+parameter is smaller, so the reset value is always legal. The parameter
+reaches ``mdt_reg`` from ``mdt_top``. ``reg_cfg`` carries the settings at the MDT_CFG_* offsets of
 ``mdt_defs.vh``, FIR coefficient j in bits 123 + 12j up. FIR_COEF reads are
 sign-extended. The FIR coefficients reset to 0. CFG_SCALE_FWD resets to
 0xDFF, so AUTO is set, and its bit 11 drives ``reg_cfg[MDT_CFG_AUTO]``

@@ -2,7 +2,9 @@
 // tb_reg.sv : register file testbench with APB4 master and model
 // ============================================================================
 
-module tb_reg;
+module tb_reg #(
+    parameter int MAX_BINS = 2048
+);
 
   `include "mdt_defs.vh"
 
@@ -11,6 +13,9 @@ module tb_reg;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int LAT_MAX = 184;
   localparam int SCAN_CYCLES = 258;
+
+  // CFG_BINS resets to 2,048, or to MAX_BINS in a build with fewer bins
+  localparam int RST_BINS = (MAX_BINS < (256 << MDT_RST_SIZE)) ? MAX_BINS : (256 << MDT_RST_SIZE);
 
   import "DPI-C" function int mdt_header_count();
   import "DPI-C" function int unsigned mdt_header_value(input int idx);
@@ -96,7 +101,8 @@ module tb_reg;
 
   mdt_reg #(
       .NUM_CHANNELS(NC),
-      .NUM_LANES   (NL)
+      .NUM_LANES   (NL),
+      .MAX_BINS    (MAX_BINS)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -218,7 +224,8 @@ module tb_reg;
       MDT_ADDR_IRQ_ENABLE: return v <= 32'h3F;
       MDT_ADDR_CFG_LOCK: return v <= 1;
       MDT_ADDR_CFG_MODE: return v <= 7;
-      MDT_ADDR_CFG_BINS: return v == 256 || v == 512 || v == 1024 || v == 2048;
+      MDT_ADDR_CFG_BINS:
+      return (v == 256 || v == 512 || v == 1024 || v == 2048) && v <= MAX_BINS;
       MDT_ADDR_CFG_BINW: return v == 1 || v == 2 || v == 4 || v == 8;
       MDT_ADDR_CFG_GATE: return v <= 65535;
       MDT_ADDR_CFG_SHOTS: return v >= 1 && v <= 4095;
@@ -284,7 +291,7 @@ module tb_reg;
     m_rw[MDT_ADDR_IRQ_ENABLE] = 0;
     m_rw[MDT_ADDR_CFG_LOCK] = 0;
     m_rw[MDT_ADDR_CFG_MODE] = 32'(MDT_RST_MODE);
-    m_rw[MDT_ADDR_CFG_BINS] = 32'd256 << MDT_RST_SIZE;
+    m_rw[MDT_ADDR_CFG_BINS] = 32'(RST_BINS);
     m_rw[MDT_ADDR_CFG_BINW] = 32'd1 << MDT_RST_BINW;
     m_rw[MDT_ADDR_CFG_GATE] = 32'(MDT_RST_GATE);
     m_rw[MDT_ADDR_CFG_SHOTS] = 32'(MDT_RST_SHOTS);
@@ -1253,6 +1260,45 @@ module tb_reg;
     check_cfg();
   endtask
 
+  // CFG_BINS against MAX_BINS of the build: every size up to it is taken and
+  // read back, every larger size is refused and changes nothing
+  task automatic t_bins_max();
+    logic [31:0] d;
+    logic [31:0] held;
+    bit e;
+    rd(MDT_ADDR_CFG_BINS, d);
+    if (d !== 32'(RST_BINS))
+      fail($sformatf("CFG_BINS reset value %0d, expected %0d", d, RST_BINS));
+    check_cfg();
+    for (int size = 256; size <= 2048; size *= 2) begin
+      if (size > MAX_BINS) continue;
+      try_value(MDT_ADDR_CFG_BINS, 32'(size), 1'b1);
+      rd(MDT_ADDR_CFG_BINS, d);
+      if (d !== 32'(size)) fail($sformatf("CFG_BINS reads %0d after writing %0d", d, size));
+      // Each larger size from this one, whole word and through PSTRB
+      for (int above = 512; above <= 2048; above *= 2) begin
+        if (above <= MAX_BINS) continue;
+        try_value(MDT_ADDR_CFG_BINS, 32'(above), 1'b0);
+        apb(1'b1, MDT_ADDR_CFG_BINS, 32'(above), 4'b0010, d, e);
+        if (!e) fail($sformatf("CFG_BINS %0d through PSTRB 0010 taken", above));
+        rd(MDT_ADDR_CFG_BINS, d);
+        if (d !== 32'(size))
+          fail($sformatf("CFG_BINS reads %0d after a refused %0d, expected %0d", d, above, size));
+        check_cfg();
+      end
+    end
+    // Reset returns the reset value
+    wr(MDT_ADDR_CFG_BINS, 32'd256);
+    do_reset();
+    rd(MDT_ADDR_CFG_BINS, d);
+    if (d !== 32'(RST_BINS))
+      fail($sformatf("CFG_BINS after reset %0d, expected %0d", d, RST_BINS));
+    held = d;
+    check_cfg();
+    if (reg_cfg[MDT_CFG_SIZE_LSB+:2] !== 2'($clog2(RST_BINS) - 8)) fail("size code after reset");
+    if (held > 32'(MAX_BINS)) fail("CFG_BINS reset value above MAX_BINS");
+  endtask
+
   task automatic t_reset_mid();
     logic [31:0] d;
     bit e;
@@ -1538,6 +1584,7 @@ module tb_reg;
       "tpl_stats": t_tpl_stats();
       "limits": t_limits();
       "ring": t_ring();
+      "bins_max": t_bins_max();
       "reset_mid": t_reset_mid();
       "random": t_random();
       "header": t_header();
