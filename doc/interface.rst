@@ -595,7 +595,11 @@ N are ignored. The reset values of the masks and CFG_SCALE_XSP are given in
 the Transforms datasheet.
 
 RING_BASE and RING_SIZE can only be written while STATUS.RUNNING and
-STATUS.BUSY are both low; otherwise the write gets PSLVERR. An accepted write
+STATUS.BUSY are both low; otherwise the write gets PSLVERR. RUNNING and the
+scheduler's part of BUSY (frames prepared, acquiring or processing) are
+taken in the access cycle of the write, and the writer's part (records
+queued or outstanding) in the cycle before it. A write whose access cycle
+is the first cycle of the writer's busy time is therefore taken. An accepted write
 of either sets RING_HEAD and RING_TAIL to 0.
 
 10.3 Template

@@ -971,8 +971,8 @@ rtl/common/mdt_mul2.v         29     hold arm (branch); ``mul_en`` is tied
 rtl/mdt_sch.v                 898    default arm of the buffer state (codes 5
                                      to 7 are never assigned)
 rtl/mdt_sch_feed.v            201    default arm of the feed state (as above)
-rtl/mdt_reg.v                 292,   word beyond the channels in CH_RATE and
-                              298    CH_OOG (branch); the 16 channels fill the
+rtl/mdt_reg.v                 299,   word beyond the channels in CH_RATE and
+                              305    CH_OOG (branch); the 16 channels fill the
                                      4-bit word index
 rtl/mdt_sch.v                 752    saturation of the saturated-bin count
                                      (branch); at most 16 x 2,048 bins can

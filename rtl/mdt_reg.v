@@ -225,7 +225,12 @@ module mdt_reg (
   wire reg_capture = psel && (!penable || !reg_ready);
   wire reg_access = psel && penable && reg_ready;
 
-  wire reg_busy_ring = sch_running || sch_busy || wr_busy;
+  // The writer's busy flag is decoded from several of its flops, so it is
+  // taken from the cycle before the access phase to keep it off the path to
+  // pslverr. The scheduler's flags come straight from its flops and are
+  // used live.
+  reg reg_wr_busy_s1;
+  wire reg_busy_ring = sch_running || sch_busy || reg_wr_busy_s1;
   wire reg_tpl_busy = sch_tpl_job || reg_scan_busy;
   wire reg_err_live = (reg_sel_s1[SEL_CMD] && reg_wval_s1[MDT_CMD_LOAD_TPL] && reg_tpl_busy)
       || ((reg_sel_s1[SEL_RING_BASE] || reg_sel_s1[SEL_RING_SIZE]) && reg_busy_ring);
@@ -239,8 +244,10 @@ module mdt_reg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_ready <= 1'b0;
+      reg_wr_busy_s1 <= 1'b0;
     end else begin
       reg_ready <= 1'b1;
+      reg_wr_busy_s1 <= wr_busy;
     end
   end
 

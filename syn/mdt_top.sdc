@@ -32,3 +32,34 @@ if {[llength [get_cells -quiet {u_rst_sync*}]] > 0} {
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
+
+# ============================================================================
+# Unit inputs driven from a flip-flop of another unit
+# ============================================================================
+# In mdt_top these unit inputs are wired straight from a flip-flop of another
+# unit, with no logic between. They arrive after the driver's clock insertion
+# delay, its clock-to-output delay and the wire between the units, so the
+# 40 % budget would starve through paths such as the busy checks of mdt_reg
+# that end at pslverr. The maximum is the sum of
+#   1.50 ns  clock insertion delay at the driver (the top tree is not built)
+#   0.70 ns  sg13g2_dfrbp_1 CLK to Q at the slow corner, 0.33 ns clock
+#            transition and 0.065 pF load
+#   1.00 ns  wire and buffers between the units
+# The minimum stays 0 ns for the reason given above. Every other port keeps
+# the 40 % budget, and mdt_top has no such class.
+set flop_input_max 3.2
+
+set flop_inputs(mdt_reg) {sch_tpl_job sch_running sch_busy}
+
+set unit mdt_top
+if {[info exists ::env(MDT_UNIT)] && $::env(MDT_UNIT) ne ""} {
+  set unit $::env(MDT_UNIT)
+}
+if {[info exists flop_inputs($unit)]} {
+  foreach port $flop_inputs($unit) {
+    if {[llength [get_ports -quiet $port]] == 0} {
+      error "mdt_top.sdc: $unit has no input $port"
+    }
+    set_input_delay -max $flop_input_max -clock clk [get_ports $port]
+  }
+}

@@ -38,9 +38,16 @@ address error are registered there. The legality check is made in the
 access phase on the registered value, which keeps the paths from the APB
 inputs short and gives the same result, because neither the value nor
 RING_SIZE can change between the phases. Two checks are made in the access
-phase from live inputs: LOAD_TPL against
-``sch_tpl_job`` and the template scan, and RING_BASE or RING_SIZE against
-``sch_running``, ``sch_busy`` and ``wr_busy``. PRDATA is the registered read value, so a
+phase against busy flags: LOAD_TPL against ``sch_tpl_job`` and the
+template scan, and RING_BASE or RING_SIZE against ``sch_running``,
+``sch_busy`` and ``wr_busy``. The three ``sch_*`` flags come straight from
+flip-flops of ``mdt_sch`` and are used live. ``wr_busy`` is decoded from
+several flip-flops of ``mdt_wr``, so it is registered in ``mdt_reg`` and the
+check uses its value of the cycle before the access phase, which keeps it
+off the path to PSLVERR. A template job that starts in the access cycle of
+LOAD_TPL is therefore seen, and so is the scheduler turning busy in the
+access cycle of a ring write, but the writer turning busy in that cycle is
+not. PRDATA is the registered read value, so a
 register read shows its value in the setup cycle. PSLVERR is high only in
 the completing access phase.
 
@@ -330,8 +337,14 @@ limits          CFG_PK_MIN reset, legal values and every illegal class
                 and 255 illegal, CFG_TDC_LAT 184 legal, 185 and 255
                 illegal, CFG_SCALE_FWD with AUTO and bit 12, AUTO reset
                 value and its ``reg_cfg`` bit
-ring            RING_BASE and RING_SIZE refused while running or busy and
-                when busy rises in the access cycle, tail reset, limits
+ring            RING_BASE and RING_SIZE refused while running or busy,
+                refused when ``sch_busy`` rises in the access cycle or
+                ``wr_busy`` falls there, taken when ``wr_busy`` rises there,
+                tail reset, limits
+bins_max        every CFG_BINS size up to ``MAX_BINS`` taken and read back,
+                every larger size refused (whole word and through PSTRB)
+                with no change, reset value (also in the 512-bin bench
+                ``reg512``)
 reset_mid       reset in an access phase, a transfer in the first cycle
                 after reset, a transfer held across the reset release
 random          4,000 mixed transfers with changing status inputs

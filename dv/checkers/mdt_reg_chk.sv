@@ -147,9 +147,12 @@ module mdt_reg_chk #(
   ) |-> reg_scan_busy [* 258] ##1 !reg_scan_busy)
   else $error("TEST FAILED: statistics scan not 258 cycles long");
 
+  // The writer's flag is checked in the cycle before the access phase
   a_ring_cfg_idle :
   assert property (@(posedge clk) disable iff (!rst_n) reg_ring_cfg_wr |-> $past(
-      !sch_running && !sch_busy && !wr_busy
+      !sch_running && !sch_busy
+  ) && $past(
+      !wr_busy, 2
   ))
   else $error("TEST FAILED: ring settings changed while busy");
 

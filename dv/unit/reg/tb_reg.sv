@@ -378,6 +378,15 @@ module tb_reg #(
     end
   end
 
+  // The ring check takes the writer's busy flag from the cycle before the
+  // access phase
+  logic m_wr_busy_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_wr_busy_prev <= 1'b0;
+    else m_wr_busy_prev <= wr_busy;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       n_run <= n_run + int'(reg_run);
@@ -462,7 +471,7 @@ module tb_reg #(
         v   = (m_read(a) & ~mk) | (d & mk);
         err = !m_legal_rw(a, v);
         if ((a == MDT_ADDR_RING_BASE || a == MDT_ADDR_RING_SIZE)
-            && (sch_running || sch_busy || wr_busy))
+            && (sch_running || sch_busy || m_wr_busy_prev))
           err = 1'b1;
         if (!err) begin
           if (a == MDT_ADDR_TPL_INDEX) m_tpl_index = v[7:0];
@@ -1229,18 +1238,44 @@ module tb_reg #(
     @(negedge clk);
     {sch_running, sch_busy, wr_busy} = '0;
     if (n_ring_cfg != cfg) fail("ring settings taken while busy");
-    // Busy rising in the access cycle refuses the write
+    // The scheduler's flags are taken in the access cycle, so sch_busy
+    // rising there refuses the write
+    fork
+      begin
+        @(ev_access);
+        sch_busy = 1'b1;
+      end
+    join_none
+    ring_write_expect(MDT_ADDR_RING_BASE, 32'h2000_0000, 1'b1);
+    @(negedge clk);
+    sch_busy = 1'b0;
+    // The writer's flag is taken from the cycle before the access phase:
+    // high there and low in the access cycle refuses the write
+    wr_busy = 1'b1;
+    fork
+      begin
+        @(ev_access);
+        wr_busy = 1'b0;
+      end
+    join_none
+    ring_write_expect(MDT_ADDR_RING_BASE, 32'h2000_0000, 1'b1);
+    @(negedge clk);
+    if (n_ring_cfg != cfg) fail("ring settings taken while busy");
+    // Low there and rising in the access cycle is taken
     fork
       begin
         @(ev_access);
         wr_busy = 1'b1;
       end
     join_none
-    wr(MDT_ADDR_RING_BASE, 32'h2000_0000);
+    ring_write_expect(MDT_ADDR_RING_BASE, 32'h2000_0020, 1'b0);
     @(negedge clk);
     wr_busy = 1'b0;
+    idle(2);
+    if (n_ring_cfg != cfg + 1) fail("RING_BASE write in the first busy cycle of the writer not taken");
     wr(MDT_ADDR_RING_BASE, 32'h2000_0010);
     idle(2);
+    cfg++;
     if (n_ring_cfg != cfg + 1) fail("RING_BASE write did not pulse reg_ring_cfg_wr");
     rd_check(MDT_ADDR_RING_TAIL);
     wr(MDT_ADDR_RING_BASE, 32'h2000_0018);
@@ -1258,6 +1293,15 @@ module tb_reg #(
     rd_check(MDT_ADDR_RING_HEAD);
     check_all();
     check_cfg();
+  endtask
+
+  // Ring write whose PSLVERR is given by the case, not by the model
+  task automatic ring_write_expect(input logic [11:0] a, input logic [31:0] v, input bit refused);
+    logic [31:0] d;
+    bit e;
+    apb(1'b1, a, v, 4'hF, d, e);
+    if (e !== refused)
+      fail($sformatf("ring write 0x%03h: PSLVERR %b, expected %b", a, e, refused));
   endtask
 
   // CFG_BINS against MAX_BINS of the build: every size up to it is taken and
