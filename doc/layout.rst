@@ -83,6 +83,7 @@ given in the following table.
 Ports            Maximum (ns) Minimum (ns) Note
 ================ ============ ============ ===================================
 data inputs      5.0          0.0          driven by ``sg13g2_buf_4``
+flop inputs      3.2          0.0          unit runs only, ports listed below
 ``rst_n``        5.0          0.0          false path at ``mdt_top`` only
 outputs          5.0          0.0          0.02 pF load
 ================ ============ ============ ===================================
@@ -92,6 +93,31 @@ minimum is 0 ns because a driving flip-flop on the same clock can change
 its output right after the edge at the fast corner, and the clock latency
 of the driver is not known to the unit. This is the pessimistic choice for
 hold, so every port path of a unit gets hold buffers.
+
+A flop input is a unit input that ``mdt_top`` wires straight from a
+flip-flop of another unit, with no logic between. Its maximum is the sum of
+a clock insertion allowance of 1.5 ns at the driver (the clock tree of
+``mdt_top`` is not built, and the unit run does not see it), the clock-to-Q
+delay of ``sg13g2_dfrbp_1`` at the slow corner (0.70 ns with a 0.33 ns
+clock transition and a 0.065 pF load, Liberty view
+``sg13g2_stdcell_slow_1p08V_125C``) and 1.0 ns for the wire and buffers
+between the units. The class applies only when ``MDT_UNIT`` names a unit,
+so the constraints of ``mdt_top`` are unchanged. Each port was checked in
+the RTL of its driver, and the following table lists them.
+
+======== =============== ======== ========================================
+Unit     Port            Driver   Flip-flop in the driver
+======== =============== ======== ========================================
+mdt_reg  ``sch_tpl_job``  mdt_sch  ``sch_tpl_job_r``
+mdt_reg  ``sch_running``  mdt_sch  ``sch_run_r``
+mdt_reg  ``sch_busy``     mdt_sch  ``sch_busy_r``
+======== =============== ======== ========================================
+
+``wr_busy`` of ``mdt_reg`` is not a flop input, because ``mdt_wr`` decodes
+it from its lane FIFO flags, hold and burst flip-flops and a compare of the
+outstanding count. ``mdt_reg`` registers it instead, so it no longer
+reaches ``pslverr`` (Control datasheet, section 2.1). The inputs of the
+other units keep the 5.0 ns budget until their drivers have been checked.
 
 At ``mdt_top``, ``rst_n`` only reaches the asynchronous pins of the reset
 synchronizer, so paths from it are false. A unit receives the synchronized
