@@ -104,6 +104,14 @@ that are not failures of a stated target.
   flag that starts at 0 instead of using ``$past``, whose register starts
   from a random value. With these changes the top-level cases passed with
   seeds 3 to 6 except the listed known failures. CI runs seeds 1 and 2.
+- The ring check of RING_BASE and RING_SIZE takes ``wr_busy`` from the
+  cycle before the access phase, so a write whose access cycle is the
+  writer's first busy cycle is taken (Interface Specification, section
+  10.2). In ``mdt_top`` the writer turns busy only on a record or frame
+  header of a frame for which ``sch_busy`` is already high, because a
+  buffer stays PROC until its last record has been counted. This was read
+  in the RTL of ``mdt_sch`` and ``mdt_wr``; no proof or top-level case
+  checks it.
 - The ASAT flag of a NOTPL record depends on template spectrum RAM that
   reset leaves undefined. The specification gives no rule for it, and the
   testbenches do not compare it.
