@@ -39,10 +39,12 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       those paths but misses by 0.432 ns after global routing on the
       combinational path from the busy inputs (``sch_tpl_job``,
       ``wr_busy``) to ``pslverr``, which the unit's 5 ns input and 5 ns
-      output budgets leave 2.25 ns. ``mdt_reg`` therefore misses after two
-      runs, the better one at -0.143 ns. A budget for such through paths
-      in the unit SDC (the busy inputs come from flip-flops of ``mdt_sch``
-      and ``mdt_wr``) has not been tried. ``mdt_xsp``, ``mdt_hst``,
+      output budgets leave 2.25 ns. Commit b27288e gives the three busy
+      inputs that come straight from flip-flops of ``mdt_sch`` a 3.2 ns
+      input budget and registers ``wr_busy``, which ``mdt_wr`` decodes
+      from several flip-flops. Its run passed the clock tree at 0.121 ns
+      and global routing at -0.009 ns, on a path from ``paddr[11]`` that
+      holds 3.2 ns of hold buffers (Layout document, section 6). ``mdt_xsp``, ``mdt_hst``,
       ``mdt_tdc``, ``mdt_fir``, ``mdt_pk``, ``mdt_ffw`` and ``mdt_fiv`` have
       not been laid out. The transforms follow ``MAX_BINS``, but at 256
       points they are still 83,074 and 81,330 cells (Layout document,

@@ -323,8 +323,35 @@ with no register, so the 5.0 ns input and 5.0 ns output budgets leave it
 2.25 ns, and it needs 2.68 ns. In ``mdt_top`` these inputs come from
 flip-flops of ``mdt_sch`` and ``mdt_wr`` and ``pslverr`` is a port, so the
 path has the whole period less the output budget; the SDC of the unit
-does not give that split. ``mdt_reg`` misses after two runs and is listed
-with the figures of its first run in the Known Issues document.
+does not give that split.
+
+Commit b27288e gives ``sch_tpl_job``, ``sch_running`` and ``sch_busy`` the
+flop-input budget of section 3 and registers ``wr_busy`` in ``mdt_reg``.
+The third run of ``mdt_reg`` (``make pnr`` on a clean export of that
+commit) gave the following figures up to global routing.
+
+============================= ==============================================
+Figure                        ``mdt_reg``, third run (b27288e)
+============================= ==============================================
+Cells                         8,385 after the clock tree (1,391 hold
+                              buffers), 8,434 after global routing, and
+                              one macro
+Utilization (standard cells)  31.7 % after the clock tree
+Global routing                no overflow
+Worst setup slack             0.121 ns after the clock tree, -0.009 ns
+                              after global routing and repair
+Worst hold slack              0.201 ns after the clock tree, 0.211 ns after
+                              global routing
+============================= ==============================================
+
+The busy inputs no longer limit the unit. After the clock tree the worst
+path ran from ``psel`` to ``pslverr`` (0.12 ns), two ports of ``mdt_top``
+with the 5.0 ns budgets, through a hold buffer of 0.66 ns on ``psel``.
+After global routing the worst path ran from ``paddr[11]`` to the
+setup-phase capture ``reg_wv[14]`` and held five hold buffers
+(``sg13g2_dlygate4sd3_1``, 3.2 ns together). The hold buffers come from
+the 0 ns minimum on the inputs against the 0.7 ns clock latency of the
+unit's flip-flops, and they sit on the same nets as the setup paths.
 
 Both runs of ``mdt_wr`` stopped in global routing, so the unit misses the
 layout targets. The following table gives the figures of each run after
