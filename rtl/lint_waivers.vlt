@@ -47,3 +47,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pk_cand.v" -match "*'pk_n_ch'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pk_cand.v" -match "*'pk_reach_seg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pk_rec.v" -match "*'rec_curv_r0'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pk_rec.v" -match "*'rec_absdiff_r0'*"
+
+// RAM wrappers. The reset drives only the pin-group registers of the macro
+// build, so the behavioural model leaves it unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mdt_ram_2p.v" -match "*'rst_n'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mdt_ram_sp.v" -match "*'rst_n'*"

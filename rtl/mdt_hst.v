@@ -203,6 +203,7 @@ module mdt_hst (
             .WIDTH(WORD_W)
         ) u_bank (
             .clk      (clk),
+            .rst_n    (rst_n),
             .ram_en   (hst_bank_en[BANK]),
             .ram_we   (hst_bank_we[BANK]),
             .ram_addr (hst_bank_addr[BANK*AW+:AW]),

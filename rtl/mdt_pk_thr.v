@@ -601,6 +601,7 @@ module mdt_pk_thr (
       .WIDTH(ENTRY_W)
   ) u_table (
       .clk        (clk),
+      .rst_n      (rst_n),
       .ram_wr_en  (thr_write_q),
       .ram_wr_addr({thr_bank, thr_write_seg_q}),
       .ram_wr_data(thr_write_data_q),

@@ -700,6 +700,7 @@ module mdt_reg (
       .WIDTH(MDT_TPL_W)
   ) u_tpl_ram (
       .clk        (clk),
+      .rst_n      (rst_n),
       .ram_wr_en  (reg_tpl_wr),
       .ram_wr_addr({!reg_tpl_commit_sel, reg_tpl_index}),
       .ram_wr_data(reg_wv[MDT_TPL_W-1:0]),

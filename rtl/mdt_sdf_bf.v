@@ -456,6 +456,7 @@ module mdt_sdf_bf (
           .WIDTH(2 * XW)
       ) u_fb_ram (
           .clk      (clk),
+          .rst_n    (rst_n),
           .ram_en   (rd_req | wr_now),
           .ram_we   (wr_now),
           .ram_addr (wr_now ? wr_addr : word_cur),

@@ -331,6 +331,7 @@ module mdt_wr (
       .WIDTH(MDT_REC_W)
   ) u_rec_ram (
       .clk        (clk),
+      .rst_n      (rst_n),
       .ram_wr_en  (wr_merge_valid),
       .ram_wr_addr(wr_fifo_wptr[FIFO_AW-1:0]),
       .ram_wr_data(wr_merge_data),

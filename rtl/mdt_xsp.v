@@ -108,6 +108,7 @@ module mdt_xsp (
       .WIDTH(4 * DW)
   ) u_tpl_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .ram_en   (tpl_wr | tpl_rd),
       .ram_we   (tpl_wr),
       .ram_addr (bin_cur[WORD_AW:1]),

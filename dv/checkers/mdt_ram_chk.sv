@@ -6,6 +6,7 @@ module mdt_ram_2p_chk #(
     parameter int DEPTH = 1024
 ) (
     input logic clk,
+    input logic rst_n,
     input logic ram_wr_en,
     input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] ram_wr_addr,
     input logic ram_rd_en,
@@ -16,6 +17,12 @@ module mdt_ram_2p_chk #(
   a_no_collision :
   assert property (@(posedge clk) !(ram_wr_en && ram_rd_en && ram_wr_addr == ram_rd_addr))
   else $error("TEST FAILED: read and write of one address in one cycle (%m)");
+
+  // The macro's bit masks come from a register that leaves reset one edge
+  // after the rest, so a write in reset or in the first cycle after it is lost
+  a_no_write_masked :
+  assert property (@(posedge clk) (!rst_n || $rose(rst_n)) |-> !ram_wr_en)
+  else $error("TEST FAILED: write while the macro bit masks are low (%m)");
 
   a_wr_addr_range :
   assert property (@(posedge clk) ram_wr_en |-> ram_wr_addr < DEPTH)
@@ -45,6 +52,7 @@ bind mdt_ram_2p mdt_ram_2p_chk #(
     .DEPTH(DEPTH)
 ) u_mdt_ram_2p_chk (
     .clk        (clk),
+    .rst_n      (rst_n),
     .ram_wr_en  (ram_wr_en),
     .ram_wr_addr(ram_wr_addr),
     .ram_rd_en  (ram_rd_en),

@@ -4,6 +4,7 @@
 
 module mdt_ram_2p (
     clk,
+    rst_n,
     ram_wr_en,
     ram_wr_addr,
     ram_wr_data,
@@ -18,6 +19,7 @@ module mdt_ram_2p (
   localparam AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   input wire clk;
+  input wire rst_n;
   input wire ram_wr_en;
   input wire [AW-1:0] ram_wr_addr;
   input wire [WIDTH-1:0] ram_wr_data;
@@ -97,6 +99,7 @@ module mdt_ram_2p (
             .WIDTH(MACRO_W)
         ) u_macro (
             .clk        (clk),
+            .rst_n      (rst_n),
             .ram_wr_en  (ram_wr_en),
             .ram_wr_addr(macro_wr_addr),
             .ram_wr_data(chunk_wr_data),

@@ -4,6 +4,7 @@
 
 module mdt_ram_sp (
     clk,
+    rst_n,
     ram_en,
     ram_we,
     ram_addr,
@@ -17,6 +18,7 @@ module mdt_ram_sp (
   localparam AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   input wire clk;
+  input wire rst_n;
   input wire ram_en;
   input wire ram_we;
   input wire [AW-1:0] ram_addr;
@@ -101,6 +103,7 @@ module mdt_ram_sp (
             .WIDTH(MACRO_W)
         ) u_macro (
             .clk      (clk),
+            .rst_n    (rst_n),
             .ram_en   (ram_en),
             .ram_we   (ram_we),
             .ram_addr (macro_addr),
