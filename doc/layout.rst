@@ -146,17 +146,52 @@ placer with the platform's halo of 40 um.
 Every pin of an SRAM macro lies on one long edge, 368 pins on the 703 um
 edge of the 256x32 two-port macro, and no standard cell may sit in the
 halo, so every net of a macro pin runs along the channel in front of that
-edge to the nearest cells. The RAM wrappers tie the bit masks, the data
-inputs of the read port and the test inputs to constants, 254 constant pins
-on each macro of ``mdt_wr``, and the flow gives every constant pin its own
-tie cell outside the halo. Commit 5f6c208 drove the bit masks from the
-write or read enable and the test inputs from their functional twins, which
-the macro ignores while BIST_EN is low, leaving ten tied pins a macro. It
-was taken back in commit e5f5b1b. The read enable of the four macros of
-``mdt_wr`` then had 528 sinks, and ``make sta`` before placement, which
-does not buffer such a net, gave -11.74 ns on it at the slow corner. A
-wrapper that keeps the enables apart from the mask pins (for example a
-register copy of the enable for the masks) is the open alternative.
+edge to the nearest cells. The flow gives each constant pin its own tie
+cell outside the halo, which adds one such net per pin. The RAM wrappers
+therefore drive the bit masks, the data inputs of the read port and the
+test data, address and mask inputs from registers, one per pin group and
+macro. Each register is low in reset and high from the first edge after
+it. The test inputs are ignored while BIST_EN is low. The following table
+gives the tied pins of the two-port macros of ``mdt_wr``, counted on the
+floorplan of commit 9207286.
+
+====================== ===================================================
+Pins                   Driver
+====================== ===================================================
+``A_BM``               mask register of the write port, 32 sinks
+``B_DIN``, ``B_BM``    one register each, 32 sinks
+Test data and address  one register a port, 40 sinks
+Test masks             one register a port, 32 sinks
+Mode pins              tied: ``*_BIST_EN``, ``*_BIST_CLK``, the test
+                       enables, ``A_REN`` and ``B_WEN`` low, ``*_DLY``
+                       high, 14 pins
+Top address bit        tied low on both ports, because the record FIFO
+                       holds 128 words
+====================== ===================================================
+
+Each macro of ``mdt_wr`` thus has 16 tied pins in place of 254, and 64 of
+the 1,969 tie cells of the unit sit at macro pins. The registers carry the
+keep attribute, because synthesis merges equal flip-flops into one, which
+would give one net of 960 sinks. ``make sta`` with ``STA_TOP=mdt_wr`` on
+the synthesized netlist of the unit gives 3.005 ns of setup slack at the
+slow corner, on an input path. The path from a mask register, 0.115 pF on
+32 sinks without buffers, has 11.56 ns with the same views and SDC. The other
+groups have no timing check, because the read port never writes and the
+test clocks are tied.
+
+Commit 5f6c208 drove the masks from the write and read enables instead,
+which left the read enable of ``mdt_wr`` with 528 sinks and -11.74 ns
+before placement, and was taken back in commit e5f5b1b.
+
+A write in reset or in the first cycle after it finds the two-port masks
+low and is lost. The write enables of the units with two-port RAMs
+(``mdt_wr``, ``mdt_reg`` and the threshold table of ``mdt_pk``) come from
+flip-flops that are reset or from FIFOs that are empty after reset, and
+the RAM checker asserts that no write falls in that time. The single-port
+macros keep their masks tied high, because the reset sweep of ``mdt_hst``
+writes the first word of every bank in the first cycle after reset. Only
+their test inputs are driven from registers. ``make ram-check`` runs one
+wrapper of each kind, 256x32, against the SRAM models of the PDK.
 
 The core grid is the platform's: a ring and stripes on TopMetal1 and
 TopMetal2 and Metal1 rails along the rows. Each macro gets its own grid.
@@ -300,30 +335,36 @@ path has the whole period less the output budget; the SDC of the unit
 does not give that split. ``mdt_reg`` misses after two runs and is listed
 with the figures of its first run in the Known Issues document.
 
-Both runs of ``mdt_wr`` stopped in global routing, so the unit misses the
-layout targets. The following table gives the figures of each run after
-the clock tree (``4_1_cts`` metrics) and of the global router.
+The first two runs of ``mdt_wr`` stopped in global routing. The third run
+(commit 9207286) has the pin-group registers of section 4. The following
+table gives the figures of each run after the clock tree (``4_1_cts``
+metrics) and of the global router.
 
-================= ====================== ==================================
-Figure            First run (bfeea76)    Second run (f1eb69d)
-================= ====================== ==================================
-Macro halo        20 um                  40 um
-Routing layers    platform's 5 %         ``syn/pnr/fastroute.tcl``
-Cells             16,482                 16,726
-Utilization       41.7 %                 41.9 %
-Setup slack       0.133 ns               0.107 ns
-Hold slack        0.200 ns               0.200 ns
-Overflow          43                     299 (Metal4 109, Metal5 155)
-================= ====================== ==================================
+================= ================== ================== ==================
+Figure            First run          Second run         Third run
+                  (bfeea76)          (f1eb69d)          (9207286)
+================= ================== ================== ==================
+Macro halo        20 um              40 um              40 um
+Routing layers    platform's 5 %     ``fastroute.tcl``  ``fastroute.tcl``
+Tied macro pins   254 a macro        254 a macro        16 a macro
+Cells             16,482             16,726             15,863
+Utilization       41.7 %             41.9 %             41.4 %
+Setup slack       0.133 ns           0.107 ns           0.126 ns
+Hold slack        0.200 ns           0.200 ns           0.200 ns
+Overflow          43                 299 (Metal4 109,   0
+                                     Metal5 155)
+================= ================== ================== ==================
 
-The four 256x32 two-port macros sit one above another, each with its 368
-pins on the edge that faces a channel, and the standard cells lie beside
-the stack. Every net of a pin therefore runs along its channel, up to the
-macro's 703 um length. The overflowing nets of the second run are nearly
-all tie nets of bit-mask and test pins. The wider halo gave no cell room in
-the channels and held back tracks, so it made the overflow worse.
-``mdt_wr`` is listed as a miss, with the figures of its first run, in the
-Known Issues document. Fewer tied pins (section 4) would lighten the
-channels.
+In the third run the four 256x32 two-port macros sit one above another at
+the left of the core, and the standard cells lie to the right of and above
+the stack. Two of the channels between the macros hold the pin edge of one
+macro and one holds those of two, so every net of a pin runs along its
+channel, up to the macro's 703 um length. The overflowing nets of the
+second run were nearly all tie nets of bit-mask and test pins. The wider
+halo gave no cell room in the channels and held back tracks, so it made the
+overflow worse. With 16 tied pins a macro, the global router of the third
+run ends without overflow, using 16.5 % of Metal2, 18.7 % of Metal3 and
+under 3 % of Metal4 and Metal5, and the setup slack after global routing
+and repair is 0.062 ns.
 
 Units not in the tables have not been laid out.
