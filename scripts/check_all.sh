@@ -71,6 +71,7 @@ for target in formal-hst formal-sch formal-pil; do
   launch "$target" make --no-print-directory BUILD="$build" "$target"
 done
 launch sdf_model python3 dv/model/sdf_fixed.py --selftest
+launch ram_check make --no-print-directory BUILD="$build" ram-check
 
 launch mutants env MUTANT_JOBS="$jobs" \
   make --no-print-directory -j "$jobs" BUILD="$build" mutants
@@ -87,6 +88,10 @@ record "make lint" "$(status_of lint)"
 # Elaboration
 grep -E '^ELAB (PASS|FAIL)' "$build/elab.out"
 record "make elab" "$(status_of elab)"
+
+# SRAM macro wrappers against the PDK macro models
+grep -E '^RAM ' "$build/ram_check.out"
+record "make ram-check" "$(status_of ram_check)"
 
 # Formal proofs, one record per proof target
 for target in formal-hst formal-sch formal-pil; do
@@ -149,7 +154,7 @@ fi
 
 # Wall time of each step
 echo "wall time (s):" \
-  $(for name in lint elab formal-hst formal-sch formal-pil sdf_model test coverage mutants; do
+  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model test coverage mutants; do
       printf '%s %s ' "$name" "$(cat "$build/$name.time" 2> /dev/null || echo '?')"
     done) "check $(($(date +%s) - start))"
 

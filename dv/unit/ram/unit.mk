@@ -2,8 +2,7 @@
 # unit.mk : SRAM macro wrapper check with the PDK macro models
 # ============================================================================
 
-# Runs outside make test, because CI machines have neither Icarus nor the
-# PDK's SRAM models
+# Icarus with the PDK's SRAM models, so it runs beside make test in make check
 RAM_CHECK_DIR  = $(BUILD)/ram
 RAM_CHECK_TB  := dv/unit/ram/tb_ram_macro.sv
 RAM_CHECK_RTL := rtl/common/mdt_ram_sp_macro.v rtl/common/mdt_ram_2p_macro.v
