@@ -79,7 +79,8 @@ help:
 	@echo "make lint | elab | test | check | list"
 	@echo "make test-<bench> | bench-<bench> | run-<bench>.<case>"
 	@echo "make coverage | coverage-report | mutants | formal | sdf-sqnr | top-latency"
-	@echo "make synth | synth-report | sta | mul-study | pnr | pnr-report | gls (outside CI)"; echo "make ram-check (SRAM wrappers against the PDK macro models, in make check)"
+	@echo "make synth | synth-report | sta | mul-study | pnr | pnr-report | gls (outside CI)"
+	@echo "make ram-check (SRAM wrappers against the PDK macro models, in make check)"
 	@echo "benches: $(BENCHES)"
 
 list:
