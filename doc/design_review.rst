@@ -156,3 +156,37 @@ C-4   Back-to-back events of one channel on         spec         The specificati
       the specification promised one event per                   two cycles). The required rate of one event
       cycle (446 of 5,120 lost)                                  per 4 cycles with bursts of 4 is unchanged
 ===== ============================================= ============ =========================================== ==============================================================
+
+5 Code and Layout Review
+========================
+
+The RTL and the testbench were read against the specification after every
+unit ran at the top level, and the first layouts showed two faults of the
+RTL and the constraints. The following table lists the findings.
+
+===== ============================================= ============ =========================================== ==============================================================
+Id    Failing case                                  Severity     Fix                                         Test or run
+===== ============================================= ============ =========================================== ==============================================================
+CR-1  The ASAT flag of a NOTPL record had no rule,  spec gap     ASAT is 0 in every NOTPL record (Interface  ``pk.notpl_asat`` (ASAT driven on NOTPL channels),
+      and a flag formed from template spectrum RAM               Specification, section 7); the peak unit    ``top.no_template`` with ASAT compared, assertions
+      that reset leaves undefined would have                     masks it and its checker asserts it         ``a_rec_notpl_asat`` and ``a_rec_none_fields``
+      reached the record
+CR-2  A build with MAX_BINS 512 accepted CFG_BINS   data         CFG_BINS above MAX_BINS gets PSLVERR and    ``reg512.bins_max``, ``reg512.reset_values``
+      2,048 and ran frames larger than its          corruption   changes nothing, and CFG_BINS resets to
+      transforms                                                 MAX_BINS
+CR-3  A lint waiver of UNUSEDSIGNAL for the whole   review       The unread flag bit was removed with the    ``make lint``
+      of ``mdt_fir`` hid any new unused signal                   waiver
+CR-4  ``mdt_pil`` carried the 40-bit job            area         A 1-bit slot index selects one of two job   ``pil.*``, ``make formal-pil``, the slot assertions of
+      information through its 16-cycle side                      entries written at a job's first sample     ``mdt_pil_chk``, ``top.pileup``, ``top.pulse_first_512``
+      pipeline (640 flops a lane)
+CR-5  The top-level cases had run with seeds 3 to   coverage     Every top-level case runs with seeds 3 to   ``make test-top SEEDS="3 4 5 6 7 8 9 10"`` (Verification
+      6 of the random initial state only once                    10 once before a release; CI keeps seeds    Plan, section 6.1)
+                                                                 1 and 2
+CR-6  The layout of ``mdt_reg`` missed setup on the timing       Unit inputs driven straight from a          ``make pnr`` of ``mdt_reg``, ``make sta`` of the whole top
+      path from the busy inputs to ``pslverr``,                  flip-flop of another unit get an input      (Layout document, sections 3 and 6)
+      because every unit input had the 5 ns budget               budget of their own class, and the
+      of a block port                                            writer's decoded busy flag is registered
+CR-7  Global routing of ``mdt_wr`` overflowed in    layout       Test inputs (and in the two-port wrapper    ``make pnr`` of ``mdt_wr``, ``make ram-check``, ``make gls``
+      the channels in front of the SRAM pin edges,               the masks and the unused port-B inputs)     (Layout document, section 4)
+      on one tie net per constant macro pin                      are driven by one register per pin group
+===== ============================================= ============ =========================================== ==============================================================
