@@ -19,9 +19,20 @@ module mdt_ram_2p_chk #(
   else $error("TEST FAILED: read and write of one address in one cycle (%m)");
 
   // The macro's bit masks come from a register that leaves reset one edge
-  // after the rest, so a write in reset or in the first cycle after it is lost
+  // after the rest, so a write in reset or in the first cycle after it is
+  // lost. The first edge is skipped and the previous reset is kept in a flag
+  // instead of $past, because flops hold their random initial value up to
+  // that edge.
+  logic chk_started = 1'b0;
+  logic chk_rst_low_q = 1'b0;
+
+  always @(posedge clk) begin
+    chk_started   <= 1'b1;
+    chk_rst_low_q <= !rst_n;
+  end
+
   a_no_write_masked :
-  assert property (@(posedge clk) (!rst_n || $rose(rst_n)) |-> !ram_wr_en)
+  assert property (@(posedge clk) (chk_started && (!rst_n || chk_rst_low_q)) |-> !ram_wr_en)
   else $error("TEST FAILED: write while the macro bit masks are low (%m)");
 
   a_wr_addr_range :
