@@ -24,12 +24,13 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       macros, commit 590c61c) is far above what the flow routes in a few
       hours. ``mdt_seq``, ``mdt_sch`` and ``mdt_pil`` meet every layout
       target (Layout document, section 6); the RTL of ``mdt_sch`` has
-      changed since its run. ``mdt_wr`` misses: both of its runs stopped in
-      global routing on the channels in front of its four macros' pin edges,
-      the better with 43 overflows (setup 0.133 ns and hold 0.200 ns after
-      the clock tree). Each macro has 254 tied pins, and every tie net runs
-      along the channel; a wrapper that drove them from the enables was
-      taken back, because it left the read enable with 528 sinks. The first
+      changed since its run. ``mdt_wr`` missed in its first two runs, which
+      stopped in global routing on the channels in front of its four
+      macros' pin edges, with 254 tied pins on each macro. The RAM wrappers
+      now drive the masks and test inputs from one register per pin group,
+      leaving 16 tied pins a macro, and the third run (commit 9207286)
+      passes global routing without overflow at 0.062 ns setup slack. Its
+      finished figures are not yet recorded. The first
       layout of ``mdt_reg`` missed setup by 0.143 ns after global routing,
       because the template read data left the unit straight from the macro.
       The RTL now registers ``reg_tpl_rd_data``, which adds one cycle of
