@@ -366,8 +366,8 @@ overflow worse. With 16 tied pins a macro, the global router of the third
 run ends without overflow, using 16.5 % of Metal2, 18.7 % of Metal3 and
 under 3 % of Metal4 and Metal5, and the setup slack after global routing
 and repair is 0.062 ns. Its detailed routing started from 5,275
-violations and had 1,276 left after the first of its iterations. The
-figures of the finished layout (routing, DRC, slack per corner) are not yet
-recorded, so ``mdt_wr`` is not in the results table.
+violations and ended with none after five iterations (35 minutes). The
+figures of the finished layout (unrouted nets, final DRC, slack per
+corner) are not yet recorded, so ``mdt_wr`` is not in the results table.
 
 Units not in the tables have not been laid out.
