@@ -61,6 +61,7 @@ and SciPy are used by the float models.
 
 Test command: `make check`, which runs `make lint`, `make elab`, the three
 proofs of `make formal`, the self-check of the bit-exact transforms model,
+`make ram-check`,
 every test case with two seeds of the random initial state and with line and
 cover-point coverage, `make coverage-report` and `make mutants`, and ends
 with a line `N passed, N failed`. `.ci/run` installs the Python packages and
@@ -85,7 +86,7 @@ is half an hour.
 | `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit, and OpenSTA at the slow and fast corners before placement (outside CI) |
 | `make mul-study` | the multiplier mapping options on one 19 x 18 multiplier, synthesized and timed (outside CI) |
 | `make pnr`, `make pnr-report` | the OpenROAD flow to layout, one unit at a time from `syn/config.mk` and `syn/mdt_top.sdc`, because the whole block is far above what the flow routes in a few hours; the report prints cells, area, utilization, worst setup and hold slack at both corners, unrouted nets and DRC count per unit (outside CI; only part of the design is laid out, known issue K6) |
-| `make ram-check` | the two-port and single-port SRAM macro wrappers (256x32) in Icarus with the PDK's SRAM models: writes and reads after reset, no two-port write lands in reset or in the first cycle after it, the single-port write of that cycle lands (outside CI, needs Icarus and the PDK) |
+| `make ram-check` | the two-port and single-port SRAM macro wrappers (256x32) in Icarus with the PDK's SRAM models: writes and reads after reset, no two-port write lands in reset or in the first cycle after it, the single-port write of that cycle lands (part of `make check`; needs Icarus and the PDK's SRAM views, as `make lint` does) |
 | `make gls` | the netlist of `make synth` in Icarus with the IHP SG13G2 cell and SRAM models: reset from X, then one PULSE and one CODED frame against the reference model's records (outside CI, about 35 minutes after `make synth`) |
 
 ## Measured results
