@@ -61,3 +61,36 @@ export VERILOG_TOP_PARAMS = MAX_BINS $(MDT_PNR_MAX_BINS_$(MDT_UNIT))
 endif
 
 endif
+
+# ============================================================================
+# Transform blocks laid out in place of mdt_ffw and mdt_fiv
+# ============================================================================
+# A block names its top module and the parameters of its largest instance
+# at 2,048 points (Layout, section 5). Both cores carry the 3-bit job tag,
+# so the side-band is 13 bits wide.
+MDT_BLOCK_TOP_sdf_plan        = mdt_sdf_plan
+MDT_BLOCK_PARAMS_sdf_plan     = STAGES 11
+
+MDT_BLOCK_TOP_sdf_ffw_bf6     = mdt_sdf_bf
+MDT_BLOCK_PARAMS_sdf_ffw_bf6  = STAGE 6 STAGES 11 INVERSE 0 DW 18 SW 13 TAG_W 3
+MDT_BLOCK_TOP_sdf_ffw_bf10    = mdt_sdf_bf
+MDT_BLOCK_PARAMS_sdf_ffw_bf10 = STAGE 10 STAGES 11 INVERSE 0 DW 18 SW 13 TAG_W 3
+MDT_BLOCK_TOP_sdf_fiv_bf6     = mdt_sdf_bf
+MDT_BLOCK_PARAMS_sdf_fiv_bf6  = STAGE 6 STAGES 11 INVERSE 1 DW 21 SW 13 TAG_W 3
+MDT_BLOCK_TOP_sdf_fiv_bf10    = mdt_sdf_bf
+MDT_BLOCK_PARAMS_sdf_fiv_bf10 = STAGE 10 STAGES 11 INVERSE 1 DW 21 SW 13 TAG_W 3
+
+MDT_BLOCK_TOP_sdf_ffw_tw3     = mdt_sdf_tw
+MDT_BLOCK_PARAMS_sdf_ffw_tw3  = SLOT 3 STAGES 11 INVERSE 0 DW 18 SW 13
+MDT_BLOCK_TOP_sdf_ffw_tw4     = mdt_sdf_tw
+MDT_BLOCK_PARAMS_sdf_ffw_tw4  = SLOT 4 STAGES 11 INVERSE 0 DW 18 SW 13
+MDT_BLOCK_TOP_sdf_fiv_tw3     = mdt_sdf_tw
+MDT_BLOCK_PARAMS_sdf_fiv_tw3  = SLOT 3 STAGES 11 INVERSE 1 DW 21 SW 13
+MDT_BLOCK_TOP_sdf_fiv_tw4     = mdt_sdf_tw
+MDT_BLOCK_PARAMS_sdf_fiv_tw4  = SLOT 4 STAGES 11 INVERSE 1 DW 21 SW 13
+
+# The block name stays the nickname, so every block has its own results
+ifneq ($(MDT_BLOCK_TOP_$(MDT_UNIT)),)
+export DESIGN_NAME        = $(MDT_BLOCK_TOP_$(MDT_UNIT))
+export VERILOG_TOP_PARAMS = $(MDT_BLOCK_PARAMS_$(MDT_UNIT))
+endif
