@@ -65,14 +65,16 @@ endif
 # ============================================================================
 # Transform blocks laid out in place of mdt_ffw and mdt_fiv
 # ============================================================================
-# A block names its top module and the parameters of its largest instance
-# at 2,048 points (Layout, section 5). Both cores carry the 3-bit job tag,
-# so the side-band is 13 bits wide.
+# A block names its top module and the parameters of one of its instances
+# at 2,048 points, the largest of each kind (Layout, section 5.1). Both
+# cores carry the 3-bit job tag, so the side-band is 13 bits wide.
 MDT_BLOCK_TOP_sdf_plan        = mdt_sdf_plan
 MDT_BLOCK_PARAMS_sdf_plan     = STAGES 11
 
 MDT_BLOCK_TOP_sdf_ffw_bf6     = mdt_sdf_bf
 MDT_BLOCK_PARAMS_sdf_ffw_bf6  = STAGE 6 STAGES 11 INVERSE 0 DW 18 SW 13 TAG_W 3
+MDT_BLOCK_TOP_sdf_ffw_bf9     = mdt_sdf_bf
+MDT_BLOCK_PARAMS_sdf_ffw_bf9  = STAGE 9 STAGES 11 INVERSE 0 DW 18 SW 13 TAG_W 3
 MDT_BLOCK_TOP_sdf_ffw_bf10    = mdt_sdf_bf
 MDT_BLOCK_PARAMS_sdf_ffw_bf10 = STAGE 10 STAGES 11 INVERSE 0 DW 18 SW 13 TAG_W 3
 MDT_BLOCK_TOP_sdf_fiv_bf6     = mdt_sdf_bf
