@@ -53,7 +53,7 @@ export PRE_GLOBAL_ROUTE_TCL  = $(MDT_ROOT)/syn/pnr/repair.tcl
 export POST_FINAL_REPORT_TCL = $(MDT_ROOT)/syn/pnr/corners.tcl
 export FASTROUTE_TCL         = $(MDT_ROOT)/syn/pnr/fastroute.tcl
 
-# The transforms are laid out at 256 points, which keeps every datapath path
+# Whole transforms at 256 points; the layout plan runs the blocks below
 MDT_PNR_MAX_BINS_mdt_ffw = 256
 MDT_PNR_MAX_BINS_mdt_fiv = 256
 ifneq ($(MDT_PNR_MAX_BINS_$(MDT_UNIT)),)

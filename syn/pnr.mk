@@ -3,12 +3,12 @@
 # ============================================================================
 
 PNR_UNITS ?= mdt_seq mdt_reg mdt_wr mdt_sch mdt_xsp mdt_hst mdt_pil mdt_tdc \
-             mdt_fir mdt_pk mdt_fiv mdt_ffw
+             mdt_fir mdt_pk $(PNR_SDF_BLOCKS)
 PNR_DIR   ?= $(FLOW_DIR)/pnr
 PNR_CORES ?= 4
 
-# Blocks of the transforms at 2,048 points, smallest first, run by
-# PNR_UNITS='$(PNR_SDF_BLOCKS)'
+# The transforms are laid out as blocks at 2,048 points, smallest first.
+# PNR_UNITS='$(PNR_SDF_BLOCKS)' runs the blocks alone.
 PNR_SDF_BLOCKS = sdf_ffw_bf9 sdf_ffw_bf10 sdf_fiv_bf10 sdf_ffw_bf6 sdf_fiv_bf6 sdf_plan \
                  sdf_ffw_tw3 sdf_ffw_tw4 sdf_fiv_tw3 sdf_fiv_tw4
 
