@@ -169,9 +169,10 @@ the TopMetal1 stripes of the core grid.
 ============
 
 Each unit is laid out whole where it is below about 40,000 cells after
-synthesis. The following table gives the synthesized size of one instance
-of commit bfeea76 (Synthesis and Timing, section 2.1, half of the two-lane
-figure for the lane units, rounded) and the size laid out.
+synthesis. The transforms are laid out as blocks (section 5.1). The
+following table gives the synthesized size of one instance of commit
+bfeea76 (Synthesis and Timing, section 2.1, half of the two-lane figure for
+the lane units, rounded) and the size laid out.
 
 ======== ============== ====== ================= =============================
 Unit     Cells (synth.) Macros Layout size       Note
@@ -186,31 +187,153 @@ mdt_pil          28,602      0 whole
 mdt_tdc          30,182      0 whole
 mdt_pk           46,512      0 whole             no size parameter
 mdt_fir          46,258      0 whole             no size parameter
-mdt_ffw         117,822      8 256 points        83,074 cells, 2 macros
-mdt_fiv         119,715      8 256 points        81,330 cells, 2 macros
+mdt_ffw         117,822      8 blocks            2,048 points, section 5.1
+mdt_fiv         119,715      8 blocks            2,048 points, section 5.1
 ======== ============== ====== ================= =============================
-
-The transforms (``mdt_ffw`` and ``mdt_fiv``) are laid out at 256 points
-(``MAX_BINS`` 256), which keeps every datapath path of the full size. Their
-number of stages is log2(MAX_BINS), so the 256-point build has 8 stages,
-one RAM stage and three twiddle slots in place of 11 stages, four RAM
-stages and five slots. Its feedback RAM holds 4,608 bits in two macros,
-against 69,120 bits in eight. The units stay above 40,000 cells, because
-the seven flop stages, the nine multipliers of the three slots and the plan
-engine do not shrink with the size. The following table gives the size at
-256 points, measured by ``make synth`` with ``MDT_UNIT`` set to the unit and
-``VERILOG_TOP_PARAMS="MAX_BINS 256"`` (commit fc947cd).
-
-======== ====== ================= ========== ====== =================
-Unit     Cells  Cell area (um2)   Flip-flops Macros Macro area (um2)
-======== ====== ================= ========== ====== =================
-mdt_ffw  83,074 1,259,750         9,733      2      100,978
-mdt_fiv  81,330 1,243,865         9,501      2      100,978
-======== ====== ================= ========== ====== =================
 
 ``MAX_BINS`` of ``mdt_pk`` is not used inside it. ``mdt_pk`` and ``mdt_fir``
 are just above 40,000 cells and have no size parameter, so they are laid
 out whole.
+
+5.1 Transform Blocks
+--------------------
+
+The transforms (``mdt_ffw`` and ``mdt_fiv``) are laid out block by block at
+their full size of 2,048 points. A whole run of either transform is not
+planned. At 256 points (``MAX_BINS`` 256) they are still 83,074 and 81,330
+cells with two macros (``make synth`` with ``MDT_UNIT`` set to the unit and
+``VERILOG_TOP_PARAMS="MAX_BINS 256"``, commit fc947cd), because the flop
+stages, the multipliers of the slots and the plan engine do not shrink with
+the size. That is three to four hours of the flow each at 20,000 to 30,000
+cells an hour. The 256-point build also lacks the largest parts of the full
+size: its one RAM stage has 64-word macros against 512 words, and its
+largest twiddle table has 33 entries against 257.
+
+A block is a module of a transform with the parameters of one of its
+instances at 2,048 points. ``MDT_UNIT`` names the block, and
+``syn/config.mk`` gives its top module and parameters
+(``VERILOG_TOP_PARAMS``). The block name is also the flow's design
+nickname, so each block has its own results. Every block module has a
+default for each parameter and finds ``mdt_defs.vh`` in the include folder
+of the configuration, so no block needs a change of the RTL.
+
+Where a module has several instances, a block is taken for the largest and
+for each one whose logic differs. Butterfly types I and II and the trailing
+radix-2 stage are one circuit, because the rotation is chosen by the parity
+of L at run time (Transforms Datasheet, section 3.3). The logic differs
+between the forward (DIF, 18 bits) and the inverse transform (DIT, 21
+bits), between flop and RAM feedback, with and without the rotation
+multiplexer (the last forward stage and the first inverse stage never
+rotate), and between slots with two positions and the last slot, which has
+one. The blocks are listed in the following table. Every block has
+``STAGES`` 11. The stage and slot blocks also have ``SW`` 13 (the side-band
+with the 3-bit job tag), and the stages have ``TAG_W`` 3.
+
+============ ============ ========================== ===========================
+Block        Top module   Parameters                 Paths at 2,048 points
+============ ============ ========================== ===========================
+sdf_plan     mdt_sdf_plan ``STAGES`` 11              plan engine of ``mdt_ffw``
+sdf_ffw_bf6  mdt_sdf_bf   ``STAGE`` 6, ``INVERSE``   forward stages 0 to 6, flop
+                          0, ``DW`` 18               feedback (64 samples, 1 to
+                                                     32 in the smaller stages),
+                                                     rotation, side-band and
+                                                     tag logic
+sdf_ffw_bf9  mdt_sdf_bf   ``STAGE`` 9, ``INVERSE``   forward stages 7 to 9, RAM
+                          0, ``DW`` 18               feedback with the rotation
+sdf_ffw_bf10 mdt_sdf_bf   ``STAGE`` 10, ``INVERSE``  forward stage 10, RAM
+                          0, ``DW`` 18               feedback at the largest
+                                                     macros, no rotation
+sdf_fiv_bf6  mdt_sdf_bf   ``STAGE`` 6, ``INVERSE``   inverse stages 0 to 6, flop
+                          1, ``DW`` 21               feedback (stage 0 without
+                                                     the rotation multiplexer)
+sdf_fiv_bf10 mdt_sdf_bf   ``STAGE`` 10, ``INVERSE``  inverse stages 7 to 10, RAM
+                          1, ``DW`` 21               feedback at the largest
+                                                     macros, rotation
+sdf_ffw_tw3  mdt_sdf_tw   ``SLOT`` 3, ``INVERSE``    forward slots 0 to 3, two
+                          0, ``DW`` 18               positions and the pass
+                                                     delay, 129-entry table (3,
+                                                     9 and 33 entries in slots
+                                                     0 to 2)
+sdf_ffw_tw4  mdt_sdf_tw   ``SLOT`` 4, ``INVERSE``    forward slot 4, 257-entry
+                          0, ``DW`` 18               table, one position, no
+                                                     pass delay
+sdf_fiv_tw3  mdt_sdf_tw   ``SLOT`` 3, ``INVERSE``    inverse slots 0 to 3, as
+                          1, ``DW`` 21               ``sdf_ffw_tw3``
+sdf_fiv_tw4  mdt_sdf_tw   ``SLOT`` 4, ``INVERSE``    inverse slot 4, as
+                          1, ``DW`` 21               ``sdf_ffw_tw4``
+============ ============ ========================== ===========================
+
+From the RTL, a smaller instance of the same block differs only in a
+shorter shift register, narrower counters, a smaller macro or a smaller
+twiddle table, so its paths are those of the block or shorter. The RAM stages use the
+following macros: two 64x64 in stage 7, a 256x64 beside a 256x8 (forward)
+or 256x32 (inverse) in stages 8 and 9, and a 512x64 beside a 512x8 or
+512x32 in stage 10.
+
+The following table gives the size of each block, measured by ``make
+synth`` with ``MDT_UNIT`` set to the block and ``FLOW_DIR`` outside the
+source tree, on commit 20010d4. The figures are the totals of the
+flow's synthesis statistics (``synth_stat.txt``). ``make synth-report`` only
+reads the units under ``mdt_top``, so it gives no block figures. Cells
+include the macros.
+
+============ ======= =============== ========== ====== =====================
+Block        Cells   Cell area (um2) Flip-flops Macros Macro area (um2)
+============ ======= =============== ========== ====== =====================
+sdf_plan      10,585         147,470      1,177      0         0
+sdf_ffw_bf6    7,760         189,589      2,407      0         0
+sdf_ffw_bf9    3,264          51,492        453      2   110,727
+sdf_ffw_bf10   3,448          52,489        457      2   176,240
+sdf_fiv_bf6    8,897         218,186      2,796      0         0
+sdf_fiv_bf10   3,952          60,940        507      2   229,822
+sdf_ffw_tw3   13,721         178,305        900      0         0
+sdf_ffw_tw4   13,788         164,891        581      0         0
+sdf_fiv_tw3   15,486         200,143        978      0         0
+sdf_fiv_tw4   15,488         184,565        623      0         0
+============ ======= =============== ========== ====== =====================
+
+The rest of each transform is logic of ``mdt_ffw`` and ``mdt_fiv``
+themselves and lies in no block. In ``mdt_ffw`` that is the job settings
+and the tag counter, the input register with the template shift, the plan
+table, the template spectrum peak with the plan completion and the plan
+word output. In ``mdt_fiv`` it is the tag counter, the plan table and the
+output rounding and saturation with its register. A run cannot take part
+of a module, so these paths can be laid out only after an RTL change that
+moves them into modules of their own, or in a whole run of a transform.
+Neither has been done, so these paths have not been laid out. The
+following table gives their size, measured by ``make synth`` with
+``MDT_UNIT`` set to the unit, ``VERILOG_TOP_PARAMS="MAX_BINS 2048"`` and
+the core and the plan engine as black boxes (``SYNTH_BLACKBOXES``), on
+commit 20010d4. The target ends with an error after the statistics are
+written, because the netlist with black boxes cannot be read into the
+flow's database.
+
+======== ===== =============== ==========
+Unit     Cells Cell area (um2) Flip-flops
+======== ===== =============== ==========
+mdt_ffw  2,205          35,782        292
+mdt_fiv    355           8,998        120
+======== ===== =============== ==========
+
+A block run takes its port budgets from ``syn/mdt_top.sdc`` like every
+unit (section 3): 5.0 ns maximum and 0 ns minimum on every port. Inside a
+transform, every path through a block port runs from flip-flop to
+flip-flop. From the RTL, every block output is a flip-flop of the block or,
+in a slot, a multiplexer behind flip-flops, and every block input is driven
+by such an output, directly or through the snapshot, tag and plan-table
+selection of the transform. The part of such a path in front of a block
+input is therefore a few gates, far less than the 5 ns that the block run
+allows for it, so the budgets are pessimistic for setup. The 0 ns minimum
+is pessimistic for hold in the same way, and a block gets hold buffers on
+its ports that the transform does not need. This follows from the RTL and
+has not been timed. The block runs do not check that the driving part of a
+path stays below 5 ns, and the wires between blocks are in no run. The up
+position of slot 4 in ``mdt_ffw`` and the down position of slot 4 in
+``mdt_fiv`` are wires through the slot, which a block run times as
+port-to-port paths.
+
+The plan engine is the first block laid out (section 6). The other nine
+blocks have not been laid out.
 
 6 Results
 =========
