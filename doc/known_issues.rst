@@ -43,10 +43,20 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       runs, the better one at -0.143 ns. A budget for such through paths
       in the unit SDC (the busy inputs come from flip-flops of ``mdt_sch``
       and ``mdt_wr``) has not been tried. ``mdt_xsp``, ``mdt_hst``,
-      ``mdt_tdc``, ``mdt_fir``, ``mdt_pk``, ``mdt_ffw`` and ``mdt_fiv`` have
-      not been laid out. The transforms follow ``MAX_BINS``, but at 256
-      points they are still 83,074 and 81,330 cells (Layout document,
-      section 5). The peak unit has no size parameter.
+      ``mdt_tdc``, ``mdt_fir`` and ``mdt_pk`` have not been laid out. The
+      peak unit has no size parameter. The transforms are laid out as ten
+      blocks at 2,048 points (Layout document, section 5.1), because at
+      256 points they are still 83,074 and 81,330 cells. The layout of the
+      plan engine (``sdf_plan``, commit 915bd48) has been started and has
+      no result yet. The other nine blocks have not been laid out. The
+      input register, tag counter, plan table and template peak of
+      ``mdt_ffw`` and the tag counter, plan table and output rounding of
+      ``mdt_fiv`` lie in no block (2,205 and 355 cells) and have not been
+      laid out at any size. Laying them out needs an RTL change that moves
+      them into modules of their own, or a whole run of a transform. The
+      block runs time every port against the unit budgets of 5 ns, which
+      is pessimistic for the flop-to-flop paths that cross the blocks
+      inside a transform.
 K8    CODED ranges at the top level miss the 99 % target with templates of
       equal chip heights: 93.5 % to 98.4 % of the float64 detections at SNR
       10 or more are within 1/16 bin (``top.coded_2048``, ``coded_512`` and
