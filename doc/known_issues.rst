@@ -46,9 +46,9 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       ``mdt_tdc``, ``mdt_fir`` and ``mdt_pk`` have not been laid out. The
       peak unit has no size parameter. The transforms are laid out as ten
       blocks at 2,048 points (Layout document, section 5.1), because at
-      256 points they are still 83,074 and 81,330 cells. The layout of the
-      plan engine (``sdf_plan``, commit 915bd48) has been started and has
-      no result yet. The other nine blocks have not been laid out. The
+      256 points they are still 83,074 and 81,330 cells. The plan engine
+      (``sdf_plan``, commit 915bd48) meets every layout target. The other
+      nine blocks have not been laid out. The
       input register, tag counter, plan table and template peak of
       ``mdt_ffw`` and the tag counter, plan table and output rounding of
       ``mdt_fiv`` lie in no block (2,205 and 355 cells) and have not been

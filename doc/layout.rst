@@ -332,16 +332,17 @@ position of slot 4 in ``mdt_ffw`` and the down position of slot 4 in
 ``mdt_fiv`` are wires through the slot, which a block run times as
 port-to-port paths.
 
-The plan engine is the first block laid out (section 6). The other nine
-blocks have not been laid out.
+The plan engine is the first block laid out, and it meets every target
+(section 6). The other nine blocks have not been laid out.
 
 6 Results
 =========
 
 The following table gives the figures of each finished run, measured by
 ``make pnr`` and then ``make pnr-report``, on the RTL of commit bfeea76
-(``mdt_seq``, ``mdt_sch``) and of commit f1eb69d (``mdt_pil``, with the
-routing-layer setting of section 4).
+(``mdt_seq``, ``mdt_sch``), of commit f1eb69d (``mdt_pil``, with the
+routing-layer setting of section 4) and of commit 915bd48 (``sdf_plan``,
+the plan engine block of section 5.1).
 Cells and area are those of the finished layout, with clock and repair
 buffers. Slack is in ns.
 
@@ -352,6 +353,7 @@ Unit     Cells  Macros Area    Util  Setup Setup Hold  Hold  Unrouted DRC Result
 mdt_seq   1,837      0  31,286  55.5 1.701 5.018 0.746 0.168        0   0 met
 mdt_sch  19,060      0 292,813  52.0 0.224 1.421 0.794 0.172        0   0 met
 mdt_pil  36,640      0 546,352  44.0 0.284 4.475 0.593 0.088        0   0 met
+sdf_plan 12,788      0 186,901  44.6 0.440 4.531 0.700 0.138        0   0 met
 ======== ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
@@ -360,6 +362,17 @@ half as large ``mdt_sch`` with the platform's layer setting) and cleared
 them in its iterations. The RTL of ``mdt_sch`` has changed since its run
 (the template read data is taken one cycle later), so its figures are
 those of commit bfeea76.
+
+The run of ``sdf_plan`` took 111 minutes with two threads on the shared
+machine. Detailed routing started from 6,100 violations and cleared them
+in six iterations. The worst setup path runs from the input
+``plan_fwd_cfg[10]`` to ``plan_gain[5]`` (0.44 ns at the slow corner),
+through the gain of a job with AUTO clear and through hold delay cells
+that the 0 ns input minimum puts on every port path (about 2,240 in the
+block). In ``mdt_ffw`` that input is a field of the snapshot behind one
+multiplexer, so the path has far more than the 5.0 ns budget gives it
+(section 5.1). The worst path between flip-flops has 2.59 ns
+(``lim_q`` to ``rem_q``, slow corner, ``6_finish.rpt``).
 
 The worst setup path of ``mdt_seq`` runs from the input ``sch_acq_snap``
 to ``seq_wait`` (1.70 ns at the slow corner). Of its 1,837 cells, 815 are
