@@ -48,15 +48,14 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       blocks at 2,048 points (Layout document, section 5.1), because at
       256 points they are still 83,074 and 81,330 cells. The plan engine
       (``sdf_plan``, commit 915bd48) meets every layout target. The other
-      nine blocks have not been laid out. The
-      input register, tag counter, plan table and template peak of
-      ``mdt_ffw`` and the tag counter, plan table and output rounding of
-      ``mdt_fiv`` lie in no block (2,205 and 355 cells) and have not been
-      laid out at any size. Laying them out needs an RTL change that moves
-      them into modules of their own, or a whole run of a transform. The
-      block runs time every port against the unit budgets of 5 ns, which
-      is pessimistic for the flop-to-flop paths that cross the blocks
-      inside a transform.
+      nine blocks have not been laid out. The input register, tag counter,
+      plan table and template peak of ``mdt_ffw`` and the tag counter,
+      plan table and output rounding of ``mdt_fiv`` lie in no block (2,205
+      and 355 cells) and have not been laid out at any size. Laying them
+      out needs an RTL change that moves them into modules of their own,
+      or a whole run of a transform. The block runs time every port
+      against the unit budgets of 5 ns, which is pessimistic for the
+      flop-to-flop paths that cross the blocks inside a transform.
 K8    CODED ranges at the top level miss the 99 % target with templates of
       equal chip heights: 93.5 % to 98.4 % of the float64 detections at SNR
       10 or more are within 1/16 bin (``top.coded_2048``, ``coded_512`` and
