@@ -551,8 +551,17 @@ def classify(frame, chan, lag, rng, y, thresholds, allowed, candidates, echoes, 
         right = y[j + 1] - y[j] if j < n - 1 else 0.0
         return max(left, right, 0.0)
 
+    # a remover i of j stops removing it when j overtakes it, or when i
+    # itself stops being a candidate (a neighbour overtakes it or it falls
+    # to the threshold), whichever needs less
+    def gone(i):
+        left = y[i] - y[i - 1] if i > 0 else math.inf
+        right = y[i] - y[i + 1] if i < n - 1 else math.inf
+        return max(0.0, min(left, right, y[i] - thresholds[i]))
+
     def kept(j):
-        return max([0.0] + [y[i] - y[j] for i in candidates if 0 < abs(i - j) < sep])
+        return max([0.0] + [min(y[i] - y[j], gone(i)) for i in candidates
+                            if 0 < abs(i - j) < sep])
 
     rivals = []
     for j in range(max(lag - sep + 1, 0), min(lag + sep, n)):
@@ -567,8 +576,8 @@ def classify(frame, chan, lag, rng, y, thresholds, allowed, candidates, echoes, 
         diff, j, rule = min(rivals)
         kind = "a" if diff < pair else "c"
         print(f"{head}, records at {seen}: class {kind}, {rule} against lag {j} value "
-              f"{y[j]:.6g}, difference {diff:.6g}, bound of a difference {pair:.6g} "
-              f"(sample bound {bound:.6g})")
+              f"{y[j]:.6g}, values differ by {y[lag] - y[j]:.6g}, largest difference to "
+              f"turn {diff:.6g}, bound of a difference {pair:.6g} (sample bound {bound:.6g})")
         return kind
     margin = y[lag] - thresholds[lag]
     print(f"{head}, records at {seen}: class c, no rival, threshold margin {margin:.6g}, "
