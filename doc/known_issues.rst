@@ -88,13 +88,25 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       values in MULTI_EVENT frames and nearly equal ones in FIRST_PHOTON
       frames. Every miss of the ``coded_zs`` cases is a maximum whose
       neighbour within CFG_PK_SEP, or whose rival for the fourth place,
-      has the same or nearly the same float64 height. Three of the eight
-      cases miss the target, with the same figures for seeds 1 and 2
-      (``make run-top.<case> SEEDS="1 2"``):
+      has the same or nearly the same float64 height. Four of the eight
+      cases miss the target, with the same figures for seeds 1 and 2 on
+      commit fc552d5 (``make run-top.<case> SEEDS="1 2"``), and every miss
+      is of class (a):
 
-      - ``top.coded_zs_512_first``: 64 of 65 (98.46 %)
-      - ``top.coded_zs_512_multi``: 180 of 183 (98.36 %)
-      - ``top.coded_zs_2048_multi``: 190 of 192 (98.96 %)
+      - ``top.coded_zs_512_first``: 64 of 65 (98.46 %), classes 1, 0, 0
+      - ``top.coded_zs_512_multi``: 179 of 181 (98.90 %), classes 2, 0, 0
+      - ``top.coded_zs_1024_multi``: 189 of 192 (98.44 %), classes 3, 0, 0
+      - ``top.coded_zs_2048_multi``: 190 of 192 (98.96 %), classes 2, 0, 0
+
+      The other four pass: ``coded_zs_256_multi`` 225 of 226 (99.56 %, one
+      miss of class (a)), ``coded_zs_256_first`` 52 of 52,
+      ``coded_zs_1024_first`` 141 of 141 and ``coded_zs_2048_first`` 158
+      of 158. One miss of ``coded_zs_1024_multi`` (frame 0, channel 14) was
+      first classed (c). Its rival at lag 483 is removed in float64 by the
+      maximum at lag 480, which ties exactly with lag 479, and once the
+      chain rounds that tie the other way lag 480 is no maximum and lag 483
+      survives. The float check now counts a remover that the chain can
+      take out of the candidates (Verification Plan, section 4).
 K9    The feedback delays of 32 and 64 samples of the transforms are still
       flops. At 36 and 42 bits a sample they hold 1,152 to 2,688 bits, below
       the RAM wrapper's 4,096-bit macro limit, and a RAM stage would add two

@@ -264,6 +264,13 @@ c     other      every other miss, including a class a or b miss whose
                  difference or record lies beyond the bound
 ===== ========== =============================================================
 
+For a rival of the four-largest comparison that float64 removes by
+separation, the difference to overturn is the smaller of its gap to the
+maximum that removes it and the margin by which that maximum is a
+candidate at all (its gap to either neighbour or to the threshold), because
+the chain can also take the remover out of the candidates. A remover that
+ties exactly with its left neighbour is therefore no obstacle.
+
 The script prints both values, the difference and the bound for class a,
 the curvature, 4B and the vertex span for class b, and ends with a line
 ``MISS CLASSES a= b= c=``. A class c miss points at the model or the RTL
@@ -791,7 +798,9 @@ seeds 1 to 6.
 
 The coded_zs cases were added after that run. The following table gives
 their results with seeds 1 and 2 (``make run-top.<case> SEEDS="1 2"``) on
-the bench of commit dd9f779. Every record of every frame was bit-exact with
+the bench of commit fc552d5, with the float figures of the float check of
+commit 20ef00e. The wall times are those of the first run on commit dd9f779,
+whose float check predates the find_peaks rule of section 4. Every record of every frame was bit-exact with
 the model and no record carried ASAT. Both seeds gave the same float
 figures, and the misses that the float check printed are listed in known
 issue K8. Wall is the simulator's wall time of seed 1, with two cases at a
@@ -800,11 +809,11 @@ time on a shared machine.
 =================== ======== ====== ==================================
 Case                Result   Wall   Note
 =================== ======== ====== ==================================
-coded_zs_256_multi  pass     102 s  float ranges 224 of 226 (99.12 %)
+coded_zs_256_multi  pass     102 s  float ranges 225 of 226 (99.56 %)
 coded_zs_256_first  pass     108 s  float ranges 52 of 52
-coded_zs_512_multi  fail     -      float ranges 180 of 183 (98.36 %)
+coded_zs_512_multi  fail     -      float ranges 179 of 181 (98.90 %)
 coded_zs_512_first  fail     -      float ranges 64 of 65 (98.46 %)
-coded_zs_1024_multi pass     89 s   float ranges 192 of 192
+coded_zs_1024_multi fail     -      float ranges 189 of 192 (98.44 %)
 coded_zs_1024_first pass     85 s   float ranges 141 of 141
 coded_zs_2048_multi fail     -      float ranges 190 of 192 (98.96 %)
 coded_zs_2048_first pass     99 s   float ranges 158 of 158
