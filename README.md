@@ -102,7 +102,7 @@ listed in the known-issues document.
 | Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON | `make sdf-sqnr` |
 | Pile-up output against float64 | 2 LSB | 1.03 LSB worst over 354,736 bins | `make test-pil` (case `pil.sweep`) |
 | Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none | `make test-hst`, `make run-top.rate_burst` |
-| Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with codes of equal chips (known issue K8, every miss a selection within the chain's error bound, none a flat top or other), 99.5 % with chips of random height | `make test-top`, `make test-pk`, `make test-lmodel` |
+| Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips, 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %) and 99.5 % with chips of random height; every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
 | Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines, 99.7 % of branches, every cover point hit (commit 6e10f56) | `make check` (instrumented runs, then `make coverage-report`) |
 | Mutants, 30 one-line faults | each killed, at most two waived | 29 killed, 1 waived as proved equivalent (commit 6e10f56) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 839,814 cells, 20.70 mm2 with 7.82 mm2 of SRAM macros (commit 590c61c; the later register-block and scheduler changes not synthesized) | `make synth`, `make synth-report` |
