@@ -22,42 +22,30 @@ K3    The latency target is measured from the last accepted timestamp, so
 K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       time, because the full design (839,814 cells, 20.70 mm2 with the SRAM
       macros, commit 590c61c) is far above what the flow routes in a few
-      hours. ``mdt_seq``, ``mdt_sch`` and ``mdt_pil`` meet every layout
-      target (Layout document, section 6); the RTL of ``mdt_sch`` has
-      changed since its run. ``mdt_wr`` missed in its first two runs, which
-      stopped in global routing on the channels in front of its four
-      macros' pin edges, with 254 tied pins on each macro. The RAM wrappers
-      now drive the masks and test inputs from one register per pin group,
-      leaving 16 tied pins a macro, and the third run (commit 9207286)
-      passes global routing without overflow at 0.062 ns setup slack. Its
-      finished figures are not yet recorded. The first
-      layout of ``mdt_reg`` missed setup by 0.143 ns after global routing,
-      because the template read data left the unit straight from the macro.
-      The RTL now registers ``reg_tpl_rd_data``, which adds one cycle of
-      template read latency inside ``mdt_sch``, and decides the write
-      legality in the access phase, which shortens the path to the other
-      failing endpoint (``reg_err_s1``, -0.10 ns). Its second run meets on
-      those paths but misses by 0.432 ns after global routing on the
-      combinational path from the busy inputs (``sch_tpl_job``,
-      ``wr_busy``) to ``pslverr``, which the unit's 5 ns input and 5 ns
-      output budgets leave 2.25 ns. Commit b27288e gives the three busy
-      inputs that come straight from flip-flops of ``mdt_sch`` a 3.2 ns
-      input budget and registers ``wr_busy``, which ``mdt_wr`` decodes
-      from several flip-flops. Its run passed the clock tree at 0.121 ns
-      and global routing at -0.009 ns, on a path from ``paddr[11]`` that
-      holds 3.2 ns of hold buffers (Layout document, section 6). ``mdt_xsp``, ``mdt_hst``,
-      ``mdt_tdc``, ``mdt_fir`` and ``mdt_pk`` have not been laid out. The
-      peak unit has no size parameter. The transforms are laid out as ten
-      blocks at 2,048 points (Layout document, section 5.1), because at
-      256 points they are still 83,074 and 81,330 cells. The plan engine
-      (``sdf_plan``, commit 915bd48) meets every layout target. The other
-      nine blocks have not been laid out. The input register, tag counter,
-      plan table and template peak of ``mdt_ffw`` and the tag counter,
-      plan table and output rounding of ``mdt_fiv`` lie in no block (2,205
-      and 355 cells) and have not been laid out at any size. Laying them
-      out needs an RTL change that moves them into modules of their own,
-      or a whole run of a transform. The block runs time every port
-      against the unit budgets of 5 ns, which is pessimistic for the
+      hours. ``mdt_seq``, ``mdt_sch``, ``mdt_pil`` and the plan engine block
+      of the transforms (``sdf_plan``) meet every layout target (Layout
+      document, section 6), but the RTL of ``mdt_sch`` (template data one
+      cycle later) and of ``mdt_pil`` (job slot table) has changed since
+      their runs. ``mdt_wr`` missed in its first two runs, which stopped in
+      global routing on the tie nets in front of its four macros' pin
+      edges. With the macro pins driven by pin-group registers its third
+      run (commit 9207286) passed global routing without overflow and
+      detailed routing without a violation, but was ended before its final
+      report. ``mdt_reg`` missed in its first two runs (-0.143 ns on the
+      template read data, then -0.432 ns on the path from the busy inputs
+      to ``pslverr``). With the flop-input class of the unit SDC and a
+      registered ``wr_busy`` its third run (commit b27288e) reached -0.009
+      ns after global routing on a path through hold buffers and was ended
+      in detailed routing. Runs of ``mdt_tdc`` and ``mdt_fir`` reached
+      detailed routing and were ended there. ``mdt_xsp``, ``mdt_hst``,
+      ``mdt_pk`` and nine of the ten transform blocks (Layout document,
+      section 5.1) have not been laid out. The peak unit has no size
+      parameter. The input register, tag counter, plan table and template
+      peak of ``mdt_ffw`` and the tag counter, plan table and output
+      rounding of ``mdt_fiv`` lie in no block (2,205 and 355 cells), so
+      laying them out needs an RTL change that moves them into modules of
+      their own, or a whole run of a transform. The block runs time every
+      port against the unit budgets of 5 ns, which is pessimistic for the
       flop-to-flop paths that cross the blocks inside a transform.
 K8    CODED ranges at the top level miss the 99 % target with templates of
       equal chip heights. With seed 1 (``make run-top.<case>``, also run by

@@ -557,6 +557,18 @@ under 3 % of Metal4 and Metal5, and the setup slack after global routing
 and repair is 0.062 ns. Its detailed routing started from 5,275
 violations and ended with none after five iterations (35 minutes). The
 figures of the finished layout (unrouted nets, final DRC, slack per
-corner) are not yet recorded, so ``mdt_wr`` is not in the results table.
+corner) are not recorded, because the run was ended before its final
+report, so ``mdt_wr`` is not in the results table. The third run of
+``mdt_reg`` was ended in its detailed routing (2,190 violations in the
+third iteration) for the same reason. Both units are to be laid out again
+from commit f66268e, whose RTL is that of commits 9207286 and b27288e
+together.
+
+Runs of ``mdt_tdc`` and ``mdt_fir`` (commit 4193c63) reached detailed
+routing. ``mdt_tdc`` had 3,737 and ``mdt_fir`` 9,961 violations midway
+through the first iteration when they were ended, so they have no figures.
+They took about 80 minutes from synthesis to the start of detailed routing
+with three and four threads on the shared machine, most of it in the pin
+access analysis of the detailed router.
 
 Units not in the tables have not been laid out.
