@@ -107,7 +107,7 @@ listed in the known-issues document.
 | Mutants, 30 one-line faults | each killed, at most two waived | 29 killed, 1 waived as proved equivalent (commit 6e10f56) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 839,814 cells, 20.70 mm2 with 7.82 mm2 of SRAM macros (commit 590c61c; the later register-block and scheduler changes not synthesized) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns | 3.672 ns slow corner, 9.008 ns fast corner; worst port path 1.640 ns (penable to pslverr), commit 590c61c | `make sta` |
-| Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch` and `mdt_pil` met (worst setup 0.224 ns, worst hold 0.088 ns); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), and its third run, with the macro pins driven by pin-group registers (commit 9207286), passes global routing without overflow, finished figures not yet recorded; `mdt_reg` missed in both runs (-0.143 ns setup, then -0.432 ns on the `pslverr` through path); `mdt_xsp`, `mdt_hst`, `mdt_tdc`, `mdt_fir` and `mdt_pk` not yet laid out; the transforms are planned as ten blocks at 2,048 points, of which the plan engine (`sdf_plan`, commit 915bd48) met every target (worst setup 0.440 ns, worst hold 0.138 ns, 12,788 cells); the nine other blocks and the logic of `mdt_ffw` and `mdt_fiv` outside the blocks are not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
+| Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch`, `mdt_pil` and the plan engine block `sdf_plan` met (worst setup 0.224 ns, worst hold 0.088 ns; `mdt_sch` and `mdt_pil` on RTL that has changed since); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), and its third run with pin-group registers on the macro pins (commit 9207286) routed globally without overflow and in detail without a violation but has no final report; `mdt_reg` missed in its first two runs (-0.143 ns, then -0.432 ns on the `pslverr` through path), and its third run with the flop-input class of the unit SDC (commit b27288e) reached -0.009 ns after global routing and has no final report; `mdt_tdc` and `mdt_fir` runs ended in detailed routing; `mdt_xsp`, `mdt_hst`, `mdt_pk` and nine transform blocks not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
 | Gate-level simulation, netlist of `make synth` | reset from X with control outputs known; both frames | reset and both frames pass, every record bit-exact (commit 590c61c) | `make gls` |
 
 Known issues, including missed targets, are listed in the known-issues
