@@ -134,6 +134,48 @@ fast. The later register-block and scheduler changes (registered template
 read data, one more template stage in ``mdt_sch``) have not been through
 ``make synth`` on their own.
 
+2.3 Current Design
+------------------
+
+The following table gives every unit of commit ee5c25d, measured by ``make
+synth`` and ``make synth-report``. Since section 2.2 the register block
+registers its template read data and the writer's busy flag and limits
+CFG_BINS to MAX_BINS, the scheduler takes template data one cycle later,
+``mdt_pil`` keeps its job information in a two-slot table and the SRAM
+wrappers drive the macros' test pins (and the masks of the two-port
+macros) from pin-group registers. Later commits change no RTL.
+
+======== ========= ======= =============== ========== ====== ================
+Unit     Instances   Cells Cell area (um2) Flip-flops Macros Macro area (um2)
+======== ========= ======= =============== ========== ====== ================
+mdt_tdc          1  30,336         635,157      7,052      0                0
+mdt_hst          1  19,086         341,104      2,963     32        4,485,846
+mdt_seq          1   1,082          20,221        229      0                0
+mdt_sch          1  10,621         195,082      1,608      0                0
+mdt_pil          2  56,965         843,709      5,906      0                0
+mdt_fir          2  92,171       1,236,132      6,564      0                0
+mdt_ffw          2 243,634       3,551,841     25,298     16          997,347
+mdt_xsp          2  28,771         373,966      1,788      4          626,731
+mdt_fiv          2 247,727       3,623,869     25,284     16        1,232,277
+mdt_pk           2  94,806       1,725,078     16,998      0                0
+mdt_wr           1   7,797         199,902      2,271      4          385,067
+mdt_reg          1   5,169          95,157        864      1           88,482
+top glue         -       3             105          2      0                0
+total            - 838,168      12,841,323     96,827     73        7,815,749
+======== ========= ======= =============== ========== ====== ================
+
+The block is 20.66 mm2, of which 12.84 mm2 are standard cells. ``make sta``
+on this netlist gives a worst register path of 3.695 ns at the slow corner
+(template macro read into ``reg_scan_abs_s2``) and 9.014 ns at the fast
+corner, so no register path is under 3 ns. The worst port path is 1.822 ns
+slow and 2.069 ns fast (``penable`` to ``pslverr``). Hold is -0.981 ns slow
+and -0.524 ns fast before the clock tree, at SRAM data pins, as before. The
+netlist holds every unit, so the paths between units, among them the busy
+flags of ``mdt_sch`` into the access checks of ``mdt_reg``, are timed as
+register paths with the top's port budgets only at the block's ports. No
+separate check for unconstrained paths was run. ``make gls`` was not run on
+this netlist.
+
 3 Timing before Placement
 =========================
 

@@ -819,6 +819,18 @@ coded_zs_2048_multi fail     -      float ranges 190 of 192 (98.96 %)
 coded_zs_2048_first pass     99 s   float ranges 158 of 158
 =================== ======== ====== ==================================
 
+Every top-level case was then run with seeds 3 to 10 of the random initial
+state on the RTL and bench of commit fc552d5 (``make test-top SEEDS="3 4 5
+6 7 8 9 10"``, the cases split over several runs of ``scripts/run_tests.sh``
+on copies of one bench build, so that they ran side by side). Every case
+passed with all eight seeds except the listed known failures, and each of
+those failed with every seed on its listed reason alone: the float range
+comparison (the CODED cases of known issue K8) or the latency
+(dark_tail_512, known issue K3). The float figures of every case were the
+same with every seed, because the stimulus does not depend on the seed, and
+they equal those of sections 6.1 and known issue K8. No assertion fired and
+no record differed from the model in any of the 440 runs.
+
 6.2 Random initial state
 ------------------------
 
