@@ -183,9 +183,10 @@ Q1. NOTPL record ASAT.
    the template saturation flag has never been cleared. The Peak Detection
    datasheet defines ASAT as the OR over the channel's samples, so the flag
    of the NOTPL record depends on undefined state. The model marks it
-   undefined and the lane bench masks it. A defined rule (for example, ASAT
-   cleared or forced from ``mdt_pil`` alone when NOTPL is set) would make it
-   checkable.
+   undefined and the lane bench masks it. The Interface Specification,
+   section 7, now makes ASAT 0 in every NOTPL record, the peak unit masks
+   it and asserts it, and the top-level bench compares it. The lane model
+   and this bench still treat it as undefined and mask it.
 
 Q2. CLAMP without a clamp bin.
    Every shot early (S = 100, early = 100, every h = 0) makes bin 0 dead, so
