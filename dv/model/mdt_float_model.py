@@ -444,7 +444,7 @@ def local_maxima(y, thresholds):
     return lags
 
 
-def detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from, c_max):
+def detect(cfg, y, gain, w1, w2, width, bg, armed, dead_from, c_max):
     n = len(y)
     coded = bool(cfg["mode"] & 1)
     seg = n // SEGMENTS
@@ -495,6 +495,12 @@ def detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from, c_max):
         snr = math.inf if den == 0 else (c0 - mean) / den
         result.append((k, k + offset, snr))
     return result, thresholds, allowed, cand, largest
+
+
+# Ranges and SNR of the echoes alone, for the lane model's drivers
+def detections(cfg, y, gain, w1, w2, width, bg, armed, dead_from, c_max):
+    found = detect(cfg, y, gain, w1, w2, width, bg, armed, dead_from, c_max)[0]
+    return [(rng, snr) for _, rng, snr in found]
 
 
 # ----------------------------------------------------------------------------
@@ -659,8 +665,8 @@ def main():
                               f"expected {-cfg['fshift']}")
                 bound = (OUT_ROUND * 2.0 ** cfg["fshift"] +
                          front * float(np.sum(np.abs(cfg["coef"]))))
-            found, thresholds, allowed, candidates, echoes = detections(cfg, y, gain, w1, w2, width, bg, armed,
-                                                    dead_from, c_max)
+            found, thresholds, allowed, candidates, echoes = detect(cfg, y, gain, w1, w2, width,
+                                                                    bg, armed, dead_from, c_max)
             ranges = [r for r, _ in seen]
             for lag, rng, snr in found:
                 if snr < SNR_MIN:
