@@ -70,8 +70,16 @@ calls it.
 with one job per core as `nproc` reports, next to lint, elaboration and the
 proofs. On an otherwise idle 8-core machine, `.ci/run` on a fresh clone of
 commit 331ad69 took 26 minutes (1,550 s) and ended with 265 passed, 0
-failed, the seven listed known failures reported and not counted; the aim
-is half an hour.
+failed; the aim is half an hour. The last run, on a fresh clone of commit
+9f2f404, shared the machine with eight other simulations and took 62
+minutes (3,720 s). It ended with 277 passed and 2 failed, the eleven listed
+known failures reported and not counted. Both failures were
+`lmodel.peak_rules`, whose driver called the float model's detection
+function after its return value had changed, and the coverage report that
+lacked that case's file. Commit e38bb97 restores the function's return
+value, and `lmodel.peak_rules`, `lmodel.peak_coded`, `lmodel.peak_pulse`
+and `dvself.float_model` then passed on their own. `.ci/run` was not run
+again after that commit.
 
 | Target | What it does |
 |---|---|
@@ -103,8 +111,8 @@ listed in the known-issues document.
 | Pile-up output against float64 | 2 LSB | 1.03 LSB worst over 354,736 bins | `make test-pil` (case `pil.sweep`) |
 | Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none | `make test-hst`, `make run-top.rate_burst` |
 | Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips, 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %) and 99.5 % with chips of random height; every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
-| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines, 99.7 % of branches, every cover point hit (commit 6e10f56) | `make check` (instrumented runs, then `make coverage-report`) |
-| Mutants, 30 one-line faults | each killed, at most two waived | 29 killed, 1 waived as proved equivalent (commit 6e10f56) | `make mutants` |
+| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines, 99.7 % of branches, every cover point hit (commit 9f2f404, whose report failed only on the missing file of `lmodel.peak_rules`) | `make check` (instrumented runs, then `make coverage-report`) |
+| Mutants, 30 one-line faults | each killed, at most two waived | 29 killed, 1 waived as proved equivalent (commit 9f2f404) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 838,168 cells, 20.66 mm2 with 7.82 mm2 of SRAM macros (commit ee5c25d) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns | 3.695 ns slow corner, 9.014 ns fast corner; worst port path 1.822 ns (penable to pslverr), commit ee5c25d | `make sta` |
 | Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch`, `mdt_pil` and the plan engine block `sdf_plan` met (worst setup 0.224 ns, worst hold 0.088 ns; `mdt_sch` and `mdt_pil` on RTL that has changed since); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), and its third run with pin-group registers on the macro pins (commit 9207286) routed globally without overflow and in detail without a violation but has no final report; `mdt_reg` missed in its first two runs (-0.143 ns, then -0.432 ns on the `pslverr` through path), and its third run with the flop-input class of the unit SDC (commit b27288e) reached -0.009 ns after global routing and has no final report; `mdt_tdc` and `mdt_fir` runs ended in detailed routing; `mdt_xsp`, `mdt_hst`, `mdt_pk` and nine transform blocks not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
