@@ -78,8 +78,9 @@ known failures reported and not counted. Both failures were
 function after its return value had changed, and the coverage report that
 lacked that case's file. Commit e38bb97 restores the function's return
 value, and `lmodel.peak_rules`, `lmodel.peak_coded`, `lmodel.peak_pulse`
-and `dvself.float_model` then passed on their own. `.ci/run` was not run
-again after that commit.
+and `dvself.float_model` then passed on their own. `.ci/run` on a fresh
+clone of commit de7554b, with the machine otherwise idle, took 32 minutes
+(1,925 s) and ended with 279 passed, 0 failed.
 
 | Target | What it does |
 |---|---|
