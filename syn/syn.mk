@@ -3,7 +3,7 @@
 # ============================================================================
 
 FLOW_BASE     = $(FLOW_DIR)/results/ihp-sg13g2/mdt_top/base
-FLOW_REPORTS  = $(FLOW_DIR)/reports/ihp-sg13g2/mdt_top/base
+FLOW_REPORTS  = $(FLOW_DIR)/reports/ihp-sg13g2/$(SYNTH_UNIT)/base
 STA_NETLIST  ?= $(FLOW_BASE)/1_2_yosys.v
 STA_CORNERS  ?= slow fast
 STA_DIR       = $(BUILD)/sta
@@ -12,9 +12,13 @@ SRAM_TYP_LIBS = $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IH
 
 .PHONY: synth-report sta
 
-# Area per unit from the hierarchical stat of the last flow run
+# Area per unit from the hierarchical stat of the last flow run, or the
+# totals of a run of one unit or block with MDT_UNIT set
+SYNTH_UNIT = $(or $(MDT_UNIT),mdt_top)
+
 synth-report:
-	@python3 syn/syn_report.py area $(FLOW_REPORTS)/synth_stat.txt $(SRAM_TYP_LIBS)
+	@python3 syn/syn_report.py area $(FLOW_REPORTS)/synth_stat.txt $(SRAM_TYP_LIBS) \
+	  $(if $(filter-out mdt_top,$(SYNTH_UNIT)),--unit $(SYNTH_UNIT))
 
 # OpenSTA at both corners on the synthesized netlist, ideal clocks
 sta:

@@ -59,7 +59,7 @@ STAT_SUBS = re.compile(r"^(\d+)\s+(\S+)\s+submodules$")
 STAT_AREA = re.compile(r"^Chip area for (top )?module '(.+)': ([0-9.eE+-]+)$")
 
 
-def parse_stat(path):
+def parse_stat(path, single=False):
     if not os.path.isfile(path):
         raise ReportError(f"missing report {path}")
     modules = {}
@@ -128,8 +128,15 @@ def parse_stat(path):
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
     if not modules:
         raise ReportError(f"{path}: no module section")
+    # Yosys writes no hierarchy section for a design of one module
+    if single and hierarchy is None and top is None and len(modules) == 1:
+        top, module = next(iter(modules.items()))
+        top_area = module["area"]
+        hierarchy = {"rows": [top], "cells": module["count"]}
     if hierarchy is None or top is None or top_area is None:
         raise ReportError(f"{path}: no design hierarchy section")
+    if hierarchy["cells"] is None:
+        raise ReportError(f"{path}: no cell total of the design")
     for name, module in modules.items():
         if module["area"] is None:
             raise ReportError(f"{path}: module {name} has no area line")
@@ -247,6 +254,32 @@ def area_table(stat_path, liberty_files):
     if abs(total.area + total.macro_area - top_area) > 1.0:
         raise ReportError(f"area total differs from the chip area {top_area}")
     return rows, total
+
+
+def unit_total(stat_path, liberty_files):
+    modules, top, top_area, top_cells = parse_stat(stat_path, single=True)
+    sram_area = macro_areas(modules, liberty_files)
+    totals = {}
+    whole = subtree_tally(modules, sram_area, totals, top)
+    outside = sorted(set(modules) - set(totals))
+    if outside:
+        raise ReportError(f"module {outside[0]} is not under {top}")
+    if whole.cells != top_cells:
+        raise ReportError(f"cell total {whole.cells} differs from the hierarchy total {top_cells}")
+    if abs(whole.area + whole.macro_area - top_area) > 1.0:
+        raise ReportError(f"area total differs from the chip area {top_area}")
+    return top, whole
+
+
+def print_unit(unit, top, total):
+    print(f"{unit}: top module {top}")
+    header = ["Unit", "Cells", "Cell area (um2)", "Flip-flops", "Macros",
+              "Macro area (um2)"]
+    body = [[unit, f"{total.cells:,}", f"{total.area:,.0f}", f"{total.flops:,}",
+             f"{total.macros}", f"{total.macro_area:,.0f}"]]
+    print_rst(header, body)
+    if total.latches:
+        print(f"latch cells: {total.latches}")
 
 
 def print_area(rows, total):
@@ -508,6 +541,7 @@ def main():
     area = sub.add_parser("area")
     area.add_argument("stat")
     area.add_argument("liberty", nargs="*")
+    area.add_argument("--unit", help="totals of a run of one unit or block")
     sta = sub.add_parser("sta")
     sta.add_argument("out_dir")
     sta.add_argument("corners", nargs="+")
@@ -521,7 +555,10 @@ def main():
     mul.add_argument("--corners", nargs="+", default=["slow", "fast"])
     args = parser.parse_args()
     try:
-        if args.command == "area":
+        if args.command == "area" and args.unit:
+            top, total = unit_total(args.stat, args.liberty)
+            print_unit(args.unit, top, total)
+        elif args.command == "area":
             rows, total = area_table(args.stat, args.liberty)
             print_area(rows, total)
         elif args.command == "mul":
