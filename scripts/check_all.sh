@@ -71,6 +71,7 @@ for target in formal-hst formal-sch formal-pil; do
   launch "$target" make --no-print-directory BUILD="$build" "$target"
 done
 launch sdf_model python3 dv/model/sdf_fixed.py --selftest
+launch syn_report python3 dv/tests/syn_report_test.py
 launch ram_check make --no-print-directory BUILD="$build" ram-check
 
 launch mutants env MUTANT_JOBS="$jobs" \
@@ -108,6 +109,11 @@ done
 # Transforms model self-check (it judges the transform bench's dumps)
 tail -1 "$build/sdf_model.out"
 record "transforms model self-check" "$(status_of sdf_model)"
+
+# Synthesis area report on the stat cases
+grep -E '^SELFTEST FAIL' "$build/syn_report.out"
+tail -1 "$build/syn_report.out"
+record "synthesis report self-test" "$(status_of syn_report)"
 
 # Tests, counted one by one, with line and cover-point coverage and two
 # seeds of the random initial state per case
@@ -154,7 +160,7 @@ fi
 
 # Wall time of each step
 echo "wall time (s):" \
-  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model test coverage mutants; do
+  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model syn_report test coverage mutants; do
       printf '%s %s ' "$name" "$(cat "$build/$name.time" 2> /dev/null || echo '?')"
     done) "check $(($(date +%s) - start))"
 

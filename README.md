@@ -61,7 +61,7 @@ and SciPy are used by the float models.
 
 Test command: `make check`, which runs `make lint`, `make elab`, the three
 proofs of `make formal`, the self-check of the bit-exact transforms model,
-`make ram-check`,
+the self-test of the synthesis area report, `make ram-check`,
 every test case with two seeds of the random initial state and with line and
 cover-point coverage, `make coverage-report` and `make mutants`, and ends
 with a line `N passed, N failed`. `.ci/run` installs the Python packages and
@@ -92,7 +92,7 @@ clone of commit de7554b, with the machine otherwise idle, took 32 minutes
 | `make formal` | SymbiYosys proofs of the increment merge, of buffer ownership and template reads, and of the pile-up saturation invariants (`make formal-hst`, `make formal-sch`, `make formal-pil`) |
 | `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
 | `make top-latency` | latency of every frame of the latency cases |
-| `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit, and OpenSTA at the slow and fast corners before placement (outside CI) |
+| `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit (with `MDT_UNIT` set, the totals of a run of that unit or layout block), and OpenSTA at the slow and fast corners before placement (outside CI) |
 | `make mul-study` | the multiplier mapping options on one 19 x 18 multiplier, synthesized and timed (outside CI) |
 | `make pnr`, `make pnr-report` | the OpenROAD flow to layout, one unit at a time from `syn/config.mk` and `syn/mdt_top.sdc`, because the whole block is far above what the flow routes in a few hours; the transforms are laid out as ten blocks at 2,048 points (plan engine, stages and twiddle slots, `PNR_SDF_BLOCKS`), which hold every stage, slot and plan-engine path of the full size, while the input, plan-table and output logic of `mdt_ffw` and `mdt_fiv` themselves lies in no block (Layout, section 5.1); the report prints cells, area, utilization, worst setup and hold slack at both corners, unrouted nets and DRC count per unit (outside CI; only part of the design is laid out, known issue K6) |
 | `make ram-check` | the two-port and single-port SRAM macro wrappers (256x32) in Icarus with the PDK's SRAM models: writes and reads after reset, no two-port write lands in reset or in the first cycle after it, the single-port write of that cycle lands (part of `make check`; needs Icarus and the PDK's SRAM views, as `make lint` does) |
