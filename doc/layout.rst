@@ -35,9 +35,10 @@ Target              Action
 
 ``make pnr`` runs the units one after another with ``PNR_CORES`` threads
 (4 by default). A unit that fails does not stop the next one, but the
-target fails at the end. ``make pnr-report`` fails on a missing report, a
-missing figure or a line it cannot parse, and on any unit that misses a
-target.
+target fails at the end. A dry run (``make -n pnr``) prints the folder and
+flow command of each unit and starts no flow. ``make pnr-report`` fails on
+a missing report, a missing figure or a line it cannot parse, and on any
+unit that misses a target.
 
 The report reads the flow's own files of each unit. Cells, area and
 utilization are the final metrics (``6_report.json``). Cells are the
@@ -334,9 +335,13 @@ or 256x32 (inverse) in stages 8 and 9, and a 512x64 beside a 512x8 or
 The following table gives the size of each block, measured by ``make
 synth`` with ``MDT_UNIT`` set to the block and ``FLOW_DIR`` outside the
 source tree, on commit 20010d4. The figures are the totals of the
-flow's synthesis statistics (``synth_stat.txt``). ``make synth-report`` only
-reads the units under ``mdt_top``, so it gives no block figures. Cells
-include the macros.
+flow's synthesis statistics (``synth_stat.txt``), which ``make
+synth-report`` prints with the same ``MDT_UNIT`` and ``FLOW_DIR``. The
+table was copied from the statistics by hand, because the target could not
+yet read a block run. For ``sdf_plan``, ``sdf_ffw_bf9`` and
+``sdf_fiv_tw4`` the target prints the same figures from the statistics of
+one synthesis run of each block. The other seven rows have not been read
+through the target. Cells include the macros.
 
 ============ ======= =============== ========== ====== =====================
 Block        Cells   Cell area (um2) Flip-flops Macros Macro area (um2)

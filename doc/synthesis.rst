@@ -22,7 +22,8 @@ The following table lists the targets.
 Target                Action
 ===================== =======================================================
 ``make synth``        Yosys synthesis of ``mdt_top`` into ``FLOW_DIR``
-``make synth-report`` area per unit from the flow's ``synth_stat.txt``
+``make synth-report`` area per unit from the flow's ``synth_stat.txt``, or
+                      the totals of a run of one unit or block
 ``make sta``          OpenSTA at the slow and fast corners on the synthesized
                       netlist, before placement
 ``make mul-study``    area and timing of one multiplier for each mapping
@@ -30,8 +31,21 @@ Target                Action
 ===================== =======================================================
 
 ``make synth-report`` and ``make sta`` read the run in ``FLOW_DIR`` (by
-default ``$TMPDIR/mdt_flow``, or ``BUILD/mdt_flow`` when TMPDIR is not set) and write to ``BUILD``. Both fail on a missing
-report, a missing section or a line they cannot parse.
+default ``$TMPDIR/mdt_flow``, or ``BUILD/mdt_flow`` when TMPDIR is not set),
+and ``make sta`` writes to ``BUILD``. Both fail on a missing report, a
+missing section or a line they cannot parse.
+
+A run of ``make synth`` with ``MDT_UNIT`` set to a unit or a layout block
+(Layout, section 5.1) synthesizes that module alone. ``make synth-report``
+with the same ``MDT_UNIT`` and ``FLOW_DIR`` reads that run's statistics
+(``reports/ihp-sg13g2/<MDT_UNIT>/base/synth_stat.txt``) and prints one row
+of totals: cells (macros included), cell area, flip-flops, macros and the
+Liberty area of the SRAM macros. The totals must agree with the chip area
+and cell count of the statistics, or the target fails. A self-test on
+hand-written statistics (``dv/tests/syn_report_test.py``, part of ``make
+check``) checks the totals of a block with two macro instances and of a
+single module, and the failure on a missing file, a missing figure or a
+line that cannot be parsed.
 
 2 Area per Unit
 ===============
