@@ -23,6 +23,7 @@ set out_dir [env_or STA_OUT .]
 set count   [env_or STA_COUNT 20]
 set margin  [env_or STA_MARGIN 3.0]
 set cap     [env_or STA_CAP 20000]
+set checks  [env_or STA_CHECKS 0]
 
 # ----------------------------------------------------------------------------
 # Corner views
@@ -44,10 +45,98 @@ switch -- $corner {
   }
 }
 
-proc run_corner { } {
-  global top netlist sdc corner out_dir count margin cap cell_dir cell_lib sram_dir sram_view
+proc cell_module { cell } {
+  return [lindex [split [string trimleft [get_property $cell ref_name] "\\"] "\$"] 0]
+}
 
-  need_file $netlist
+# Follow a pin back through buffers to the output pin that drives it
+proc trace_driver { sink } {
+  set buffers {}
+  for { set step 0 } { $step < 16 } { incr step } {
+    set drivers {}
+    foreach pin [get_fanin -to $sink -flat -pin_levels 1] {
+      if { $pin ne $sink && [get_property $pin direction] ne "input" } {
+        lappend drivers $pin
+      }
+    }
+    if { [llength $drivers] != 1 } {
+      return [list [llength $drivers] "-" "-" $buffers]
+    }
+    set driver [lindex $drivers 0]
+    set cell [get_cells -of_objects $driver]
+    set lib_cell [get_lib_cells -of_objects $cell]
+    if { ![get_property $lib_cell is_buffer] } {
+      return [list 1 [get_full_name $driver] [get_property $cell ref_name] $buffers]
+    }
+    lappend buffers [get_full_name $cell]
+    set sink [get_pins -of_objects $cell -filter "direction==input"]
+  }
+  error "buffer chain longer than 16 cells at [get_full_name $sink]"
+}
+
+# Flop-driven unit inputs named by flop_inputs() in the SDC
+proc write_flop_inputs { path } {
+  if { ![array exists ::flop_inputs] } {
+    error "the SDC defines no flop_inputs"
+  }
+  set flop_outputs [dict create]
+  foreach pin [all_registers -clock [all_clocks] -edge_triggered -output_pins] {
+    dict set flop_outputs [get_full_name $pin] 1
+  }
+  set fh [open $path w]
+  foreach unit [lsort [array names ::flop_inputs]] {
+    set instances {}
+    foreach cell [get_cells -hierarchical -filter "is_hierarchical==1" *] {
+      if { [cell_module $cell] eq $unit } {
+        lappend instances [get_full_name $cell]
+      }
+    }
+    puts $fh "class\t$unit\t[llength $instances]\t[join $::flop_inputs($unit) ,]"
+    foreach instance [lsort $instances] {
+      foreach port $::flop_inputs($unit) {
+        set pin [get_pins -quiet $instance/$port]
+        if { [llength $pin] != 1 || [get_property $pin direction] ne "input" } {
+          puts $fh "input\t$instance/$port\t0\t-\t-\t0\t-"
+          continue
+        }
+        lassign [trace_driver $pin] count driver ref_name buffers
+        set flop [dict exists $flop_outputs $driver]
+        if { $buffers eq "" } {
+          set buffers "-"
+        }
+        puts $fh "input\t$instance/$port\t$count\t$driver\t$ref_name\t$flop\t[join $buffers ,]"
+      }
+    }
+  }
+  close $fh
+}
+
+# Loads of rst_n, whose paths the SDC declares false
+proc write_reset_loads { path } {
+  set async_pins [dict create]
+  foreach pin [all_registers -async_pins] {
+    dict set async_pins [get_full_name $pin] 1
+  }
+  set port [get_ports rst_n]
+  if { [llength $port] != 1 } {
+    error "no port rst_n"
+  }
+  set fh [open $path w]
+  foreach pin [get_fanout -from $port -flat -pin_levels 1] {
+    set name [get_full_name $pin]
+    if { [string first / $name] > 0 } {
+      puts $fh "$name\t[dict exists $async_pins $name]"
+    }
+  }
+  close $fh
+}
+
+proc run_corner { } {
+  global top netlist sdc corner out_dir count margin cap checks cell_dir cell_lib sram_dir sram_view
+
+  foreach file $netlist {
+    need_file $file
+  }
   need_file $sdc
   need_file $cell_dir/$cell_lib
   file mkdir $out_dir
@@ -56,7 +145,7 @@ proc run_corner { } {
 
   # Macro views for every RAM cell the netlist instantiates
   set macros {}
-  if { ![catch { exec grep -o -E {RM_IHPSG13_[0-9A-Za-z_]+} $netlist } found] } {
+  if { ![catch { exec grep -h -o -E {RM_IHPSG13_[0-9A-Za-z_]+} {*}$netlist } found] } {
     set macros [lsort -unique $found]
   }
   foreach macro $macros {
@@ -66,7 +155,9 @@ proc run_corner { } {
   }
   puts "STA $corner macros [llength $macros]"
 
-  read_verilog $netlist
+  foreach file $netlist {
+    read_verilog $file
+  }
   link_design $top
   read_sdc $sdc
 
@@ -87,6 +178,20 @@ proc run_corner { } {
     puts $fh "[get_full_name $cell] [get_property $cell ref_name]"
   }
   close $fh
+
+  # Unconstrained endpoints, unclocked registers and loops
+  if { $checks } {
+    check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
+      -multiple_clock -no_clock -loops -generated_clocks > $out_dir/${corner}_check_setup.txt
+    set fh [open $out_dir/${corner}_endpoints.txt w]
+    puts $fh "register_data_pins [llength [all_registers -data_pins]]"
+    puts $fh "input_ports [llength [all_inputs]]"
+    puts $fh "output_ports [llength [all_outputs]]"
+    close $fh
+    write_flop_inputs $out_dir/${corner}_flop_inputs.txt
+    write_reset_loads $out_dir/${corner}_reset_loads.txt
+    puts "STA $corner checks written"
+  }
 
   # Worst endpoints
   report_checks -path_delay max -group_path_count $count -endpoint_path_count 1 \

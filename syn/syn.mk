@@ -10,17 +10,20 @@ STA_DIR       = $(BUILD)/sta
 STA_MARGIN   ?= 3.0
 SRAM_TYP_LIBS = $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib)
 
-.PHONY: synth-report sta
+.PHONY: synth-report sta sta-selftest
 
 # Area per unit from the hierarchical stat of the last flow run
 synth-report:
 	@python3 syn/syn_report.py area $(FLOW_REPORTS)/synth_stat.txt $(SRAM_TYP_LIBS)
 
-# OpenSTA at both corners on the synthesized netlist, ideal clocks
-sta:
+# OpenSTA at both corners on the synthesized netlist, ideal clocks, with the
+# untimed-path and flop-driven input checks. The checks are first run on the
+# small cases of dv/tests/cases/sta, which must pass and fail as listed.
+sta: sta-selftest
 	@test -f $(STA_NETLIST) || { echo "STA FAIL missing netlist $(STA_NETLIST)"; exit 1; }
 	@rm -rf $(STA_DIR) && mkdir -p $(STA_DIR)
 	@for corner in $(STA_CORNERS); do \
+	  MDT_UNIT=mdt_top STA_CHECKS=1 \
 	  STA_NETLIST=$(STA_NETLIST) STA_SDC=$(CURDIR)/syn/mdt_top.sdc STA_CORNER=$$corner \
 	  STA_OUT=$(abspath $(STA_DIR)) STA_MARGIN=$(STA_MARGIN) \
 	    sta -no_init -no_splash -exit syn/sta.tcl > $(STA_DIR)/$$corner.log 2>&1 & \
@@ -33,8 +36,18 @@ sta:
 	@python3 syn/syn_report.py sta $(STA_DIR) $(STA_CORNERS) --margin $(STA_MARGIN) \
 	  > $(STA_DIR)/summary.txt; \
 	  rc=$$?; cat $(STA_DIR)/summary.txt; \
-	  if [ $$rc -eq 2 ]; then echo "STA FAIL margin $(STA_MARGIN) ns"; exit 1; \
-	  elif [ $$rc -ne 0 ]; then echo "STA FAIL report"; exit 1; else echo "STA DONE"; fi
+	  python3 syn/sta_check.py $(STA_DIR) $(STA_CORNERS) --waivers syn/sta_waivers.txt \
+	  > $(STA_DIR)/checks.txt; \
+	  checks=$$?; cat $(STA_DIR)/checks.txt; \
+	  if [ $$rc -eq 2 ]; then echo "STA FAIL margin $(STA_MARGIN) ns"; fi; \
+	  if [ $$rc -ne 0 ] && [ $$rc -ne 2 ]; then echo "STA FAIL report"; fi; \
+	  if [ $$checks -eq 2 ]; then echo "STA FAIL untimed path or flop-driven input"; fi; \
+	  if [ $$checks -ne 0 ] && [ $$checks -ne 2 ]; then echo "STA FAIL check report"; fi; \
+	  if [ $$rc -ne 0 ] || [ $$checks -ne 0 ]; then exit 1; fi; echo "STA DONE"
+
+# Each case of the checks must give its listed result
+sta-selftest:
+	@bash syn/sta_selftest.sh $(STA_DIR)_selftest
 
 # ----------------------------------------------------------------------------
 # Multiplier mapping study (outside CI)

@@ -1,0 +1,49 @@
+// ============================================================================
+// top_buffered.v : top, a buffer before sch_busy
+// ============================================================================
+
+module mdt_top (
+    clk,
+    rst_n,
+    sch_go,
+    psel,
+    pslverr
+);
+  input clk;
+  input rst_n;
+  input sch_go;
+  input psel;
+  output pslverr;
+  wire rst_sync_n;
+  wire sch_tpl_job;
+  wire sch_running;
+  wire sch_busy;
+  wire sch_busy_buf;
+
+  mdt_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+  mdt_sch u_sch (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .sch_go(sch_go),
+      .sch_tpl_job(sch_tpl_job),
+      .sch_running(sch_running),
+      .sch_busy(sch_busy)
+  );
+  sg13g2_buf_2 sch_busy_buf_cell (
+      .A(sch_busy),
+      .X(sch_busy_buf)
+  );
+  mdt_reg u_reg (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .psel(psel),
+      .pslverr(pslverr),
+      .sch_tpl_job(sch_tpl_job),
+      .sch_running(sch_running),
+      .sch_busy(sch_busy_buf)
+  );
+endmodule

@@ -1,0 +1,50 @@
+// ============================================================================
+// top_gated.v : top, logic before sch_busy
+// ============================================================================
+
+module mdt_top (
+    clk,
+    rst_n,
+    sch_go,
+    psel,
+    pslverr
+);
+  input clk;
+  input rst_n;
+  input sch_go;
+  input psel;
+  output pslverr;
+  wire rst_sync_n;
+  wire sch_tpl_job;
+  wire sch_running;
+  wire sch_busy;
+  wire sch_busy_gated;
+
+  mdt_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+  mdt_sch u_sch (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .sch_go(sch_go),
+      .sch_tpl_job(sch_tpl_job),
+      .sch_running(sch_running),
+      .sch_busy(sch_busy)
+  );
+  sg13g2_and2_1 sch_busy_gate (
+      .A(sch_busy),
+      .B(psel),
+      .X(sch_busy_gated)
+  );
+  mdt_reg u_reg (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .psel(psel),
+      .pslverr(pslverr),
+      .sch_tpl_job(sch_tpl_job),
+      .sch_running(sch_running),
+      .sch_busy(sch_busy_gated)
+  );
+endmodule

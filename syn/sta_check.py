@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+# ============================================================================
+# sta_check.py : untimed paths and flop-driven unit inputs
+# ============================================================================
+
+import argparse
+import os
+import re
+import sys
+
+from syn_report import ReportError, UNITS, load_hierarchy, unit_of
+
+CATEGORIES = [
+    ("no_input_delay", re.compile(r"input ports? missing set_input_delay")),
+    ("no_output_delay", re.compile(r"output ports? missing set_output_delay")),
+    ("unclocked", re.compile(r"unclocked register/latch pins?")),
+    ("unconstrained", re.compile(r"unconstrained endpoints?")),
+    ("multiple_clock", re.compile(r"register/latch pins? with multiple clocks")),
+    ("loops", re.compile(r"combinational loops?(?: in the design)?")),
+    ("generated_clocks", re.compile(r"generated clocks? .*")),
+]
+NAMES = [name for name, _ in CATEGORIES]
+HEADER = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
+SYNCHRONIZER = "mdt_rst_sync"
+ENDPOINTS = re.compile(r"^(register_data_pins|input_ports|output_ports) (\d+)$")
+
+
+# ----------------------------------------------------------------------------
+# Waivers
+# ----------------------------------------------------------------------------
+class Waiver:
+    def __init__(self, path, number, category, pattern, reason):
+        self.where = f"{path}:{number}"
+        self.category = category
+        self.pattern = pattern
+        self.regex = re.compile("^" + re.escape(pattern).replace(r"\*", ".*") + "$")
+        self.reason = reason
+        self.hits = {}
+
+
+def load_waivers(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing waiver list {path}")
+    waivers = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3 or len(fields[2].split()) < 3:
+                raise ReportError(f"{path}:{number}: a waiver needs a category, "
+                                  f"a name and a written reason")
+            if fields[0] not in NAMES:
+                raise ReportError(f"{path}:{number}: unknown category {fields[0]}")
+            waivers.append(Waiver(path, number, *fields))
+    return waivers
+
+
+# ----------------------------------------------------------------------------
+# check_setup
+# ----------------------------------------------------------------------------
+def parse_check_setup(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    found = {name: None for name in NAMES}
+    current = None
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if not line.strip():
+                continue
+            match = HEADER.match(line)
+            if match:
+                kind = next((name for name, regex in CATEGORIES
+                             if regex.fullmatch(match.group(2))), None)
+                if kind is None or found[kind] is not None:
+                    raise ReportError(f"{path}:{number}: unparsed line: {line}")
+                current = kind
+                found[kind] = {"count": int(match.group(1)), "items": []}
+                continue
+            if current is not None and line.startswith("  "):
+                found[current]["items"].append(line.strip())
+                continue
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    result = {}
+    for name in NAMES:
+        entry = found[name]
+        if entry is None:
+            result[name] = []
+            continue
+        if name != "loops" and len(entry["items"]) != entry["count"]:
+            raise ReportError(f"{path}: {name} says {entry['count']}, "
+                              f"lists {len(entry['items'])}")
+        if name == "loops" and not entry["items"]:
+            entry["items"] = [f"{entry['count']} loops"]
+        result[name] = entry["items"]
+    return result
+
+
+def parse_endpoints(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    counts = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            match = ENDPOINTS.match(line.strip())
+            if not match:
+                raise ReportError(f"{path}:{number}: unparsed line: {line.strip()}")
+            counts[match.group(1)] = int(match.group(2))
+    if len(counts) != 3 or not counts["register_data_pins"]:
+        raise ReportError(f"{path}: no register data pin or a missing count")
+    return counts
+
+
+def untimed(out_dir, corner, waivers):
+    items = parse_check_setup(os.path.join(out_dir, f"{corner}_check_setup.txt"))
+    counts = parse_endpoints(os.path.join(out_dir, f"{corner}_endpoints.txt"))
+    print(f"{corner} checked {counts['register_data_pins']:,} register input pins, "
+          f"{counts['input_ports']} input and {counts['output_ports']} output ports")
+    failures = 0
+    for name in NAMES:
+        open_items = []
+        for item in items[name]:
+            waiver = next((w for w in waivers
+                           if w.category == name and w.regex.match(item)), None)
+            if waiver is None:
+                open_items.append(item)
+            else:
+                waiver.hits.setdefault(corner, []).append(item)
+        waived = len(items[name]) - len(open_items)
+        print(f"{corner} {name}: {len(items[name])}"
+              + (f" ({waived} waived)" if waived else ""))
+        for item in open_items:
+            print(f"{corner}   {name} {item}")
+        failures += len(open_items)
+    return failures
+
+
+# ----------------------------------------------------------------------------
+# Flop-driven unit inputs
+# ----------------------------------------------------------------------------
+def flop_inputs(out_dir, corner):
+    path = os.path.join(out_dir, f"{corner}_flop_inputs.txt")
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    hierarchy = load_hierarchy(os.path.join(out_dir, f"{corner}_hier.txt"))
+    classes = {}
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            fields = raw.rstrip("\n").split("\t")
+            if fields[0] == "class" and len(fields) == 4:
+                classes[fields[1]] = {"instances": int(fields[2]),
+                                      "ports": fields[3].split(","), "rows": 0}
+            elif fields[0] == "input" and len(fields) == 7:
+                rows.append(fields[1:] + [number])
+            else:
+                raise ReportError(f"{path}:{number}: unparsed line: {raw.strip()}")
+    if not classes:
+        raise ReportError(f"{path}: no flop-driven class")
+
+    failures = 0
+    for unit, entry in sorted(classes.items()):
+        print(f"{corner} flop-driven inputs of {unit}: {' '.join(entry['ports'])}, "
+              f"{entry['instances']} instance(s)")
+        if not entry["instances"]:
+            print(f"{corner}   FAIL no instance of {unit} in the netlist")
+            failures += 1
+    for pin, count, driver, cell, flop, buffers, number in rows:
+        instance = pin.rsplit("/", 1)[0]
+        unit = hierarchy.get(instance)
+        if unit not in classes:
+            raise ReportError(f"{path}:{number}: {instance} is no instance of a class")
+        classes[unit]["rows"] += 1
+        driver_unit = unit_of(driver, hierarchy) if driver != "-" else "-"
+        problems = []
+        if count != "1":
+            problems.append(f"{count} drivers")
+        elif flop != "1":
+            problems.append(f"driven by {cell}, not a flip-flop output")
+        if count == "1" and (driver_unit not in UNITS or driver_unit == unit):
+            problems.append(f"driver in {driver_unit}, not in another unit")
+        between = "no buffer" if buffers == "-" else f"through buffers {buffers}"
+        verdict = "FAIL " + ", ".join(problems) if problems else "PASS"
+        print(f"{corner}   {pin} from {driver} ({cell}, {driver_unit}), {between}: {verdict}")
+        failures += bool(problems)
+    for unit, entry in classes.items():
+        if entry["rows"] != entry["instances"] * len(entry["ports"]):
+            raise ReportError(f"{path}: {unit} lists {entry['rows']} inputs")
+    return failures
+
+
+# ----------------------------------------------------------------------------
+# False path from rst_n
+# ----------------------------------------------------------------------------
+def reset_loads(out_dir, corner):
+    path = os.path.join(out_dir, f"{corner}_reset_loads.txt")
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    hierarchy = load_hierarchy(os.path.join(out_dir, f"{corner}_hier.txt"))
+    loads = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            fields = raw.rstrip("\n").split("\t")
+            if len(fields) != 2 or fields[1] not in ("0", "1"):
+                raise ReportError(f"{path}:{number}: unparsed line: {raw.strip()}")
+            loads.append(fields)
+    if not loads:
+        raise ReportError(f"{path}: rst_n has no load")
+    failures = 0
+    for pin, asynchronous in loads:
+        parts = pin.split("/")
+        modules = [hierarchy.get("/".join(parts[:depth])) for depth in range(1, len(parts))]
+        if asynchronous != "1" or SYNCHRONIZER not in modules:
+            print(f"{corner}   FAIL rst_n reaches {pin}, not an asynchronous pin "
+                  f"of {SYNCHRONIZER}")
+            failures += 1
+    print(f"{corner} rst_n (false path): {len(loads)} loads, "
+          f"{len(loads) - failures} asynchronous pins of {SYNCHRONIZER}")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Untimed paths and flop-driven inputs")
+    parser.add_argument("out_dir")
+    parser.add_argument("corners", nargs="+")
+    parser.add_argument("--waivers", required=True)
+    args = parser.parse_args()
+    try:
+        waivers = load_waivers(args.waivers)
+        failures = 0
+        for corner in args.corners:
+            failures += untimed(args.out_dir, corner, waivers)
+            failures += flop_inputs(args.out_dir, corner)
+            failures += reset_loads(args.out_dir, corner)
+        for waiver in waivers:
+            hits = sum(len(v) for v in waiver.hits.values())
+            print(f"waiver {waiver.category} {waiver.pattern}: {hits} match(es), "
+                  f"{waiver.reason}")
+            if not hits:
+                print(f"FAIL stale waiver {waiver.where} matches nothing")
+                failures += 1
+    except (ReportError, OSError, ValueError) as error:
+        print(f"sta_check: {error}", file=sys.stderr)
+        return 1
+    return 2 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

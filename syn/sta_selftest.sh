@@ -1,0 +1,77 @@
+#!/usr/bin/env bash
+# ============================================================================
+# sta_selftest.sh : timing checks of make sta on small netlists
+# ============================================================================
+set -u
+out=${1:?usage: sta_selftest.sh OUT_DIR}
+cases=dv/tests/cases/sta
+fail=0
+rm -rf "$out" && mkdir -p "$out"
+
+waiver_file() {
+  local path=$out/$1.waivers
+  shift
+  printf '%s\n' "$@" > "$path"
+  echo "$path"
+}
+
+# Case name, expected exit status of sta_check.py, waiver list, text the
+# report must hold, netlist files
+run_case() {
+  local name=$1 expect=$2 waivers=$3 text=$4
+  shift 4
+  local files=() dir=$out/$name
+  for file in "$@"; do
+    files+=("$PWD/$cases/$file")
+  done
+  mkdir -p "$dir"
+  MDT_UNIT=mdt_top STA_CHECKS=1 STA_NETLIST="${files[*]}" STA_SDC=$PWD/syn/mdt_top.sdc \
+    STA_CORNER=slow STA_OUT=$PWD/$dir STA_MARGIN=3.0 \
+    sta -no_init -no_splash -exit syn/sta.tcl > "$dir/slow.log" 2>&1
+  if ! grep -q '^STA slow done' "$dir/slow.log"; then
+    tail -5 "$dir/slow.log"
+    echo "SELFTEST FAIL $name: sta did not finish"
+    fail=1
+    return
+  fi
+  python3 syn/sta_check.py "$dir" slow --waivers "$waivers" > "$dir/check.txt" 2>&1
+  local rc=$?
+  if [ "$rc" -ne "$expect" ] || ! grep -q -- "$text" "$dir/check.txt"; then
+    cat "$dir/check.txt"
+    echo "SELFTEST FAIL $name: exit $rc, expected $expect with '$text'"
+    fail=1
+  else
+    echo "SELFTEST PASS $name: exit $rc, '$text'"
+  fi
+}
+
+empty=$(waiver_file empty "# no waiver")
+base=(rst_sync.v sch.v reg.v)
+unclocked_pin=u_reg/reg_run_reg/CLK
+unclocked_end=u_reg/reg_run_reg/D
+
+run_case clean 0 "$empty" 'u_reg/sch_busy from u_sch/sch_busy_r_reg/Q .*no buffer: PASS' \
+  "${base[@]}" top.v
+run_case buffered 0 "$empty" 'u_reg/sch_busy from u_sch/sch_busy_r_reg/Q .*through buffers sch_busy_buf_cell: PASS' \
+  "${base[@]}" top_buffered.v
+run_case gated 2 "$empty" 'u_reg/sch_busy from sch_busy_gate/X (sg13g2_and2_1, top).*FAIL' \
+  "${base[@]}" top_gated.v
+run_case inverted 2 "$empty" 'u_reg/sch_running from u_sch/sch_run_inv/Y .*FAIL' \
+  rst_sync.v sch_inverted.v reg.v top.v
+run_case unclocked 2 "$empty" "unclocked $unclocked_pin" \
+  rst_sync.v sch.v reg_unclocked.v top.v
+run_case raw_reset 2 "$empty" 'FAIL rst_n reaches u_reg/reg_run_reg/RESET_B' \
+  "${base[@]}" top_raw_reset.v
+run_case waived 0 \
+  "$(waiver_file waived "unclocked $unclocked_pin clocked by psel in this case" \
+    "unconstrained $unclocked_end captured by the unclocked flop")" \
+  'unclocked: 1 (1 waived)' rst_sync.v sch.v reg_unclocked.v top.v
+run_case stale 2 \
+  "$(waiver_file stale "unconstrained u_reg/no_such_reg/D left over from an older netlist")" \
+  'FAIL stale waiver' "${base[@]}" top.v
+
+if [ "$fail" -ne 0 ]; then
+  echo "SELFTEST FAIL"
+  exit 1
+fi
+echo "SELFTEST DONE"
