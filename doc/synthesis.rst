@@ -172,9 +172,9 @@ slow and 2.069 ns fast (``penable`` to ``pslverr``). Hold is -0.981 ns slow
 and -0.524 ns fast before the clock tree, at SRAM data pins, as before. The
 netlist holds every unit, so the paths between units, among them the busy
 flags of ``mdt_sch`` into the access checks of ``mdt_reg``, are timed as
-register paths with the top's port budgets only at the block's ports. No
-separate check for unconstrained paths was run. ``make gls`` was not run on
-this netlist.
+register paths with the top's port budgets only at the block's ports.
+Section 3.4 gives the check for untimed paths on this netlist. ``make gls``
+was not run on this netlist.
 
 3 Timing before Placement
 =========================
@@ -252,6 +252,110 @@ to hold as well, and at the fast corner it exceeds the delay of most direct
 flip-flop to flip-flop paths. The SRAM data inputs also require about
 0.4 ns of hold at the fast corner. Hold is repaired by the layout flow after
 clock-tree synthesis, so these figures are listed only for tracking.
+
+3.1 Untimed Paths
+-----------------
+
+``make sta`` also fails when part of ``mdt_top`` is not timed. At each
+corner OpenSTA ``check_setup -verbose`` lists the items of the following
+table, on the whole netlist with every unit in place, so that the paths
+between units are included.
+
+=========================== ================================================
+Category                    Item listed by ``check_setup``
+=========================== ================================================
+``no_input_delay``          input port without an input delay
+``no_output_delay``         output port without an output delay
+``unclocked``               register clock pin that no clock reaches
+``unconstrained``           endpoint without a check against a clock
+``multiple_clock``          register clock pin reached by several clocks
+``loops``                   combinational loop
+``generated_clocks``        generated clock without a source
+=========================== ================================================
+
+Every listed item fails the target unless a line of ``syn/sta_waivers.txt``
+matches it. A line gives the category, the pin name (``*`` matches any
+text) and the reason. A waiver that matches nothing at any corner also
+fails the target, so the list cannot outlive the items it covers.
+
+The SDC declares every path from ``rst_n`` false. The target therefore
+lists the loads of ``rst_n`` and fails unless each one is an asynchronous
+pin of ``mdt_rst_sync``. Recovery and removal are not timed before
+placement (section 3), so the synchronized reset from ``mdt_rst_sync`` to
+the units is not checked by ``make sta``. It is timed in the layout run of
+each unit from its ``rst_n`` port (Layout document, section 3).
+
+3.2 Flop-Driven Unit Inputs
+---------------------------
+
+In the layout runs of single units the SDC gives the unit inputs named in
+``flop_inputs`` a maximum input delay of 3.2 ns instead of 5.0 ns. This is
+valid only while ``mdt_top`` drives each of them straight from a flip-flop
+of another unit. The netlist keeps every module as its own level of
+hierarchy, so each unit port is a hierarchical pin. ``make sta`` takes the
+list from the SDC, finds every instance of the unit, traces each listed
+input back to the pin that drives it and fails unless that pin is the
+output of an edge-triggered flip-flop on ``clk`` in another unit. Buffers
+(cells marked ``is_buffer`` in Liberty) may sit between and are listed with
+the result. Any other cell between fails the check, and so does an input
+that is missing from the netlist.
+
+3.3 Check Cases
+---------------
+
+``make sta-selftest`` runs the checks of sections 3.1 and 3.2 on small
+gate-level cases in ``dv/tests/cases/sta`` with the shipped SDC, at the slow
+corner. ``make sta`` runs it first and stops if any case gives another
+result than the one in the following table.
+
+============ ============================================== ==============
+Case         Change from the straight wiring                Result
+============ ============================================== ==============
+clean        none                                           pass
+buffered     buffer in ``mdt_top`` before ``sch_busy``      pass
+gated        AND gate in ``mdt_top`` before ``sch_busy``    fail
+inverted     ``sch_running`` from an inverter in
+             ``mdt_sch``                                    fail
+unclocked    one ``mdt_reg`` flip-flop clocked by ``psel``  fail
+raw_reset    ``mdt_reg`` takes ``rst_n`` directly           fail
+waived       as unclocked, with two waivers                 pass
+stale        as clean, with a waiver that matches nothing   fail
+============ ============================================== ==============
+
+3.4 Results of Commit ee5c25d
+-----------------------------
+
+The following table gives the checks of sections 3.1 and 3.2 on the
+netlist of section 2.3, measured by ``make sta``. Both corners give the
+same items.
+
+=========================================== ===============================
+Figure                                      Result
+=========================================== ===============================
+register input pins checked                 207,406
+ports without a delay                       0 of 353 inputs and 201 outputs
+unclocked register pins                     0
+unconstrained endpoints                     6,642, all waived
+registers with several clocks, loops        0
+loads of ``rst_n``                          2, both in ``mdt_rst_sync``
+flop-driven inputs of ``mdt_reg``           3 of 3 pass, no cell between
+=========================================== ===============================
+
+The 6,642 unconstrained endpoints are the test inputs of the SRAM macros
+(address, write data and bit mask of the BIST port). The Liberty views
+check these pins only against the BIST clock, which the RAM wrappers tie
+low together with the BIST enables. The macro ignores them, so no path
+into them is a timing path, and ``syn/sta_waivers.txt`` lists them with this
+reason. They are driven from the pin-group registers of the wrappers only
+to avoid tie cells along the macro edge. The BIST enables and the
+``A_DLY`` and ``B_DLY`` pins have no timing check in Liberty and are tied
+to constants in the RTL of both wrappers (read, not checked by the target).
+
+The three inputs ``sch_tpl_job``, ``sch_running`` and ``sch_busy`` of
+``u_reg`` are each driven by the ``Q`` pin of a ``sg13g2_dfrbpq_1`` in
+``u_sch``, with no cell between. On a copy of this netlist with an AND gate
+placed in ``mdt_top`` before ``u_reg/sch_busy``, the check failed as
+expected. That copy was made by hand and is not part of any make target.
 
 4 Multiplier Mapping
 ====================
