@@ -317,6 +317,7 @@ gated        AND gate in ``mdt_top`` before ``sch_busy``    fail
 inverted     ``sch_running`` from an inverter in
              ``mdt_sch``                                    fail
 unclocked    one ``mdt_reg`` flip-flop clocked by ``psel``  fail
+loop         combinational loop in ``mdt_reg``              fail
 raw_reset    ``mdt_reg`` takes ``rst_n`` directly           fail
 waived       as unclocked, with two waivers                 pass
 stale        as clean, with a waiver that matches nothing   fail

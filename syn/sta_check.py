@@ -92,8 +92,9 @@ def parse_check_setup(path):
         if name != "loops" and len(entry["items"]) != entry["count"]:
             raise ReportError(f"{path}: {name} says {entry['count']}, "
                               f"lists {len(entry['items'])}")
-        if name == "loops" and not entry["items"]:
-            entry["items"] = [f"{entry['count']} loops"]
+        if name == "loops":
+            pins = [item for item in entry["items"] if not item.startswith(("|", "-"))]
+            entry["items"] = [f"{entry['count']} loop(s) through " + " ".join(pins)]
         result[name] = entry["items"]
     return result
 

@@ -60,6 +60,8 @@ run_case inverted 2 "$empty" 'u_reg/sch_running from u_sch/sch_run_inv/Y .*FAIL'
   rst_sync.v sch_inverted.v reg.v top.v
 run_case unclocked 2 "$empty" "unclocked $unclocked_pin" \
   rst_sync.v sch.v reg_unclocked.v top.v
+run_case loop 2 "$empty" 'loops 1 loop(s) through u_reg/reg_loop' \
+  rst_sync.v sch.v reg_loop.v top.v
 run_case raw_reset 2 "$empty" 'FAIL rst_n reaches u_reg/reg_run_reg/RESET_B' \
   "${base[@]}" top_raw_reset.v
 run_case waived 0 \
