@@ -22,7 +22,6 @@ module mdt_fiv (
 
   localparam DW = MDT_DATA_W;
   localparam IW = MDT_IDATA_W;
-  localparam FW = MDT_IFRAC_W;
   localparam SW = MDT_SB_W;
   localparam NW = $clog2(MAX_BINS);
   localparam TAG_W = 3;
@@ -44,49 +43,37 @@ module mdt_fiv (
   output wire [SW-1:0] fiv_sb;
 
   // --------------------------------------------------------------------------
-  // Job tag and plan table
+  // Job tags, plan table and output rounding
   // --------------------------------------------------------------------------
-  // the product shift of the plan word was used by mdt_xsp
-  wire [SHIFT_W-1:0] unused_shift = xsp_plan[PLAN_W-1:MDT_STAGES];
-  generate
-    if (NW < MDT_STAGES) begin : g_plan_pad
-      wire [MDT_STAGES-NW-1:0] unused_pad = xsp_plan[MDT_STAGES-1:NW];
-    end
-  endgenerate
-
-  wire start = xsp_valid & xsp_sb[MDT_SB_FIRST];
-
-  reg [TAG_W-1:0] tag_q;
-  wire [TAG_W-1:0] cur_tag = start ? tag_q + 1'b1 : tag_q;
-  reg [NW-1:0] inv_tab[0:TAGS-1];
-  integer t;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_q <= {TAG_W{1'b0}};
-      for (t = 0; t < TAGS; t = t + 1) inv_tab[t] <= {NW{1'b0}};
-    end else if (start) begin
-      tag_q <= cur_tag;
-      inv_tab[cur_tag] <= xsp_plan[NW-1:0];
-    end
-  end
-
+  wire [TAG_W-1:0] cur_tag;
   wire [TAGS*NW-1:0] plan_masks;
-  genvar g;
-  generate
-    for (g = 0; g < TAGS; g = g + 1) begin : g_tab
-      assign plan_masks[g*NW+:NW] = inv_tab[g];
-    end
-  endgenerate
+  wire core_valid;
+  wire [IW-1:0] core_re;
+  wire [CSW-1:0] out_sb;
+
+  mdt_fiv_ctl #(
+      .STAGES(NW)
+  ) u_ctl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .xsp_valid     (xsp_valid),
+      .xsp_sb        (xsp_sb),
+      .xsp_plan      (xsp_plan),
+      .core_out_valid(core_valid),
+      .core_out_re   (core_re),
+      .core_out_sb   (out_sb),
+      .ctl_tag       (cur_tag),
+      .ctl_plan_mask (plan_masks),
+      .ctl_valid     (fiv_valid),
+      .ctl_data      (fiv_data),
+      .ctl_sb        (fiv_sb)
+  );
 
   // --------------------------------------------------------------------------
   // Stages on 21-bit samples, the input taken from the registers of mdt_xsp
   // --------------------------------------------------------------------------
   // the imaginary part of the inverse transform is dropped
-  wire core_valid;
-  wire [IW-1:0] core_re;
   wire [IW-1:0] unused_out_im;
-  wire [CSW-1:0] out_sb;
 
   mdt_sdf_core #(
       .INVERSE(1),
@@ -108,40 +95,5 @@ module mdt_fiv (
       .core_out_im   (unused_out_im),
       .core_out_sb   (out_sb)
   );
-
-  // --------------------------------------------------------------------------
-  // Output: fraction bits rounded off, ties to even, saturated to 18 bits
-  // --------------------------------------------------------------------------
-  localparam [IW-1:0] ROUND_BIAS = (1 << (FW - 1)) - 1;
-
-  wire [IW:0] out_total = {core_re[IW-1], core_re} + {1'b0, ROUND_BIAS} + {{IW{1'b0}}, core_re[FW]};
-  wire [IW:DW+FW-1] out_top = out_total[IW:DW+FW-1];
-  wire out_over = ~((&out_top) | ~(|out_top));
-  wire [DW-1:0] out_data = out_over ? {out_total[IW], {(DW - 1) {~out_total[IW]}}} :
-                                      out_total[DW+FW-1:FW];
-
-  reg out_valid_q;
-  reg [DW-1:0] out_data_q;
-  reg [SW-1:0] out_sb_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_valid_q <= 1'b0;
-    else out_valid_q <= core_valid;
-  end
-
-  always @(posedge clk) begin
-    if (core_valid) begin
-      out_data_q <= out_data;
-      out_sb_q <= out_sb[SW-1:0];
-      out_sb_q[MDT_SB_ASAT] <= out_sb[MDT_SB_ASAT] | out_over;
-    end
-  end
-
-  // the tag ends with the transform
-  wire [TAG_W-1:0] unused_out_tag = out_sb[CSW-1:SW];
-
-  assign fiv_valid = out_valid_q;
-  assign fiv_data  = out_data_q;
-  assign fiv_sb    = out_sb_q;
 
 endmodule

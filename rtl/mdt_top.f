@@ -29,8 +29,10 @@ rtl/mdt_sdf_bf.v
 rtl/mdt_sdf_tw.v
 rtl/mdt_sdf_core.v
 rtl/mdt_sdf_plan.v
+rtl/mdt_ffw_ctl.v
 rtl/mdt_ffw.v
 rtl/mdt_xsp.v
+rtl/mdt_fiv_ctl.v
 rtl/mdt_fiv.v
 rtl/mdt_sqrt.v
 rtl/mdt_pk_thr.v

@@ -18,7 +18,7 @@ unit_files() {
     sch) echo rtl/mdt_sch.v rtl/mdt_sch_feed.v ;;
     pil) echo rtl/mdt_pil.v ;;
     fir) echo rtl/mdt_fir.v ;;
-    sdf) echo rtl/mdt_ffw.v rtl/mdt_fiv.v rtl/mdt_xsp.v $(ls rtl/mdt_sdf_*.v | grep -v mdt_sdf_dly) ;;
+    sdf) echo rtl/mdt_ffw.v rtl/mdt_ffw_ctl.v rtl/mdt_fiv.v rtl/mdt_fiv_ctl.v rtl/mdt_xsp.v $(ls rtl/mdt_sdf_*.v | grep -v mdt_sdf_dly) ;;
     pk) ls rtl/mdt_pk*.v ;;
     reg) echo rtl/mdt_reg.v ;;
     wr) echo rtl/mdt_wr.v ;;

@@ -14,7 +14,7 @@ TESTS += lmodel.coates lmodel.pil lmodel.fir lmodel.ffw lmodel.sqnr lmodel.peak_
 # The peak and transform units are split into several files
 LANE_RTL := rtl/mdt_pil_tab.v rtl/mdt_pil_bg.v rtl/mdt_pil.v rtl/mdt_fir.v \
             rtl/mdt_twiddle_rom.v $(sort $(wildcard rtl/mdt_sdf_*.v)) \
-            rtl/mdt_ffw.v rtl/mdt_xsp.v rtl/mdt_fiv.v \
+            rtl/mdt_ffw_ctl.v rtl/mdt_ffw.v rtl/mdt_xsp.v rtl/mdt_fiv_ctl.v rtl/mdt_fiv.v \
             rtl/mdt_sqrt.v $(sort $(wildcard rtl/mdt_pk*.v)) rtl/mdt_lane.v
 LANE_CHK := dv/checkers/mdt_pil_chk.sv dv/checkers/mdt_fir_chk.sv \
             dv/checkers/mdt_sdf_chk.sv dv/checkers/mdt_pk_chk.sv

@@ -3,7 +3,8 @@
 # ============================================================================
 
 SDF_RTL := rtl/mdt_twiddle_rom.v rtl/mdt_sdf_dly.v rtl/mdt_sdf_bf.v rtl/mdt_sdf_tw.v \
-           rtl/mdt_sdf_core.v rtl/mdt_sdf_plan.v rtl/mdt_ffw.v rtl/mdt_xsp.v rtl/mdt_fiv.v
+           rtl/mdt_sdf_core.v rtl/mdt_sdf_plan.v rtl/mdt_ffw_ctl.v rtl/mdt_ffw.v rtl/mdt_xsp.v \
+           rtl/mdt_fiv_ctl.v rtl/mdt_fiv.v
 
 BENCHES  += sdf
 sdf_TOP  := tb_mdt_sdf
