@@ -70,6 +70,10 @@ endif
 # cores carry the 3-bit job tag, so the side-band is 13 bits wide.
 MDT_BLOCK_TOP_sdf_plan        = mdt_sdf_plan
 MDT_BLOCK_PARAMS_sdf_plan     = STAGES 11
+MDT_BLOCK_TOP_sdf_ffw_ctl     = mdt_ffw_ctl
+MDT_BLOCK_PARAMS_sdf_ffw_ctl  = STAGES 11
+MDT_BLOCK_TOP_sdf_fiv_ctl     = mdt_fiv_ctl
+MDT_BLOCK_PARAMS_sdf_fiv_ctl  = STAGES 11
 
 MDT_BLOCK_TOP_sdf_ffw_bf6     = mdt_sdf_bf
 MDT_BLOCK_PARAMS_sdf_ffw_bf6  = STAGE 6 STAGES 11 INVERSE 0 DW 18 SW 13 TAG_W 3

@@ -9,8 +9,8 @@ PNR_CORES ?= 4
 
 # The transforms are laid out as blocks at 2,048 points, smallest first.
 # PNR_UNITS='$(PNR_SDF_BLOCKS)' runs the blocks alone.
-PNR_SDF_BLOCKS = sdf_ffw_bf9 sdf_ffw_bf10 sdf_fiv_bf10 sdf_ffw_bf6 sdf_fiv_bf6 sdf_plan \
-                 sdf_ffw_tw3 sdf_ffw_tw4 sdf_fiv_tw3 sdf_fiv_tw4
+PNR_SDF_BLOCKS = sdf_fiv_ctl sdf_ffw_ctl sdf_ffw_bf9 sdf_ffw_bf10 sdf_fiv_bf10 sdf_ffw_bf6 \
+                 sdf_fiv_bf6 sdf_plan sdf_ffw_tw3 sdf_ffw_tw4 sdf_fiv_tw3 sdf_fiv_tw4
 
 .PHONY: pnr pnr-report
 
