@@ -53,7 +53,12 @@ module mdt_ffw (
   // --------------------------------------------------------------------------
   wire start;
   wire [TAG_W-1:0] cur_tag;
-  wire [MDT_SNAP_W-1:0] snap_sel;
+  wire snap_coded;
+  wire snap_auto;
+  wire [MDT_SIZE_W-1:0] snap_size;
+  wire [NW-1:0] snap_fwd_cfg;
+  wire [NW-1:0] snap_inv_cfg;
+  wire [MDT_XSHIFT_W-1:0] snap_xshift_cfg;
   wire fin_start;
   wire [PEAK_W-1:0] peak;
   wire [TAGS*NW-1:0] plan_masks;
@@ -98,7 +103,12 @@ module mdt_ffw (
       .core_out_sb    (out_sb),
       .ctl_start      (start),
       .ctl_tag        (cur_tag),
-      .ctl_snap       (snap_sel),
+      .ctl_coded      (snap_coded),
+      .ctl_auto       (snap_auto),
+      .ctl_size       (snap_size),
+      .ctl_fwd_cfg    (snap_fwd_cfg),
+      .ctl_inv_cfg    (snap_inv_cfg),
+      .ctl_xshift_cfg (snap_xshift_cfg),
       .ctl_fin_start  (fin_start),
       .ctl_fin_peak   (peak),
       .ctl_plan_mask  (plan_masks),
@@ -119,13 +129,13 @@ module mdt_ffw (
       .plan_start     (start),
       .plan_tag       (cur_tag),
       .plan_job       (fir_sb[MDT_SB_JOB_LSB+:2]),
-      .plan_coded     (snap_sel[MDT_CFG_MODE_LSB+MDT_MODE_CODED]),
-      .plan_auto      (snap_sel[MDT_CFG_AUTO]),
-      .plan_size      (snap_sel[MDT_CFG_SIZE_LSB+:MDT_SIZE_W]),
+      .plan_coded     (snap_coded),
+      .plan_auto      (snap_auto),
+      .plan_size      (snap_size),
       .plan_scale     (fir_scale),
-      .plan_fwd_cfg   (snap_sel[MDT_CFG_SFWD_LSB+:NW]),
-      .plan_inv_cfg   (snap_sel[MDT_CFG_SINV_LSB+:NW]),
-      .plan_xshift_cfg(snap_sel[MDT_CFG_XSHIFT_LSB+:MDT_XSHIFT_W]),
+      .plan_fwd_cfg   (snap_fwd_cfg),
+      .plan_inv_cfg   (snap_inv_cfg),
+      .plan_xshift_cfg(snap_xshift_cfg),
       .plan_fin_start (fin_start),
       .plan_fin_tag   (out_sb[CSW-1:SW]),
       .plan_fin_peak  (peak),

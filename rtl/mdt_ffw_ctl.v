@@ -30,7 +30,12 @@ module mdt_ffw_ctl (
     core_out_sb,
     ctl_start,
     ctl_tag,
-    ctl_snap,
+    ctl_coded,
+    ctl_auto,
+    ctl_size,
+    ctl_fwd_cfg,
+    ctl_inv_cfg,
+    ctl_xshift_cfg,
     ctl_fin_start,
     ctl_fin_peak,
     ctl_plan_mask,
@@ -84,7 +89,12 @@ module mdt_ffw_ctl (
   input wire [CSW-1:0] core_out_sb;
   output wire ctl_start;
   output wire [TAG_W-1:0] ctl_tag;
-  output wire [MDT_SNAP_W-1:0] ctl_snap;
+  output wire ctl_coded;
+  output wire ctl_auto;
+  output wire [MDT_SIZE_W-1:0] ctl_size;
+  output wire [NW-1:0] ctl_fwd_cfg;
+  output wire [NW-1:0] ctl_inv_cfg;
+  output wire [MDT_XSHIFT_W-1:0] ctl_xshift_cfg;
   output wire ctl_fin_start;
   output wire [PEAK_W-1:0] ctl_fin_peak;
   output wire [TAGS*NW-1:0] ctl_plan_mask;
@@ -125,9 +135,14 @@ module mdt_ffw_ctl (
     end
   end
 
-  assign ctl_start = start;
-  assign ctl_tag   = cur_tag;
-  assign ctl_snap  = snap_sel;
+  assign ctl_start      = start;
+  assign ctl_tag        = cur_tag;
+  assign ctl_coded      = snap_coded;
+  assign ctl_auto       = snap_auto;
+  assign ctl_size       = snap_sel[MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
+  assign ctl_fwd_cfg    = snap_sel[MDT_CFG_SFWD_LSB+:NW];
+  assign ctl_inv_cfg    = snap_sel[MDT_CFG_SINV_LSB+:NW];
+  assign ctl_xshift_cfg = snap_sel[MDT_CFG_XSHIFT_LSB+:MDT_XSHIFT_W];
 
   // --------------------------------------------------------------------------
   // Input register, template shift
