@@ -1093,6 +1093,8 @@ rtl/mdt_top.v                 all    instances and continuous assignments only,
                                      which carry no point
 rtl/mdt_lane.v                all    as above
 rtl/mdt_sdf_core.v            all    as above
+rtl/mdt_ffw.v                 all    as above
+rtl/mdt_fiv.v                 all    as above
 rtl/common/mdt_mul2.v         29     hold arm (branch); ``mul_en`` is tied
                                      high at every instance
 rtl/mdt_sch.v                 898    default arm of the buffer state (codes 5
