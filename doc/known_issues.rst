@@ -38,15 +38,12 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       ns after global routing on a path through hold buffers and was ended
       in detailed routing. Runs of ``mdt_tdc`` and ``mdt_fir`` reached
       detailed routing and were ended there. ``mdt_xsp``, ``mdt_hst``,
-      ``mdt_pk`` and nine of the ten transform blocks (Layout document,
-      section 5.1) have not been laid out. The peak unit has no size
-      parameter. The input register, tag counter, plan table and template
-      peak of ``mdt_ffw`` and the tag counter, plan table and output
-      rounding of ``mdt_fiv`` lie in no block (2,205 and 355 cells), so
-      laying them out needs an RTL change that moves them into modules of
-      their own, or a whole run of a transform. The block runs time every
-      port against the unit budgets of 5 ns, which is pessimistic for the
-      flop-to-flop paths that cross the blocks inside a transform.
+      ``mdt_pk`` and eleven of the twelve transform blocks (Layout
+      document, section 5.1) have not been laid out. The peak unit has no
+      size parameter. The wires between the transform blocks are in no
+      run. The block runs time every port against the unit budgets of 5
+      ns, which is pessimistic for the flop-to-flop paths that cross the
+      blocks inside a transform.
 K8    CODED ranges at the top level miss the 99 % target with templates of
       equal chip heights. With seed 1 (``make run-top.<case>``, also run by
       ``make test-top``) the float detections at SNR 10 or more within 1/16

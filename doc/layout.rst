@@ -278,6 +278,14 @@ nickname, so each block has its own results. Every block module has a
 default for each parameter and finds ``mdt_defs.vh`` in the include folder
 of the configuration, so no block needs a change of the RTL.
 
+The logic of the transforms outside the core and the plan engine is held
+by the control modules ``mdt_ffw_ctl`` and ``mdt_fiv_ctl``, so ``mdt_ffw``
+and ``mdt_fiv`` contain only instances and wires. ``mdt_sdf_core`` contains
+the stage and slot instances and continuous assignments that connect them
+and select one bit of each plan entry, without an operator. Every path of
+a transform at 2,048 points is therefore in a block, apart from the wires
+between blocks.
+
 Where a module has several instances, a block is taken for the largest and
 for each one whose logic differs. Butterfly types I and II and the trailing
 radix-2 stage are one circuit, because the rotation is chosen by the parity
@@ -293,6 +301,15 @@ with the 3-bit job tag), and the stages have ``TAG_W`` 3.
 ============ ============ ========================== ===========================
 Block        Top module   Parameters                 Paths at 2,048 points
 ============ ============ ========================== ===========================
+sdf_ffw_ctl  mdt_ffw_ctl  ``STAGES`` 11              job settings and tag
+                                                     counter, input register
+                                                     with the template shift,
+                                                     plan table, template peak,
+                                                     plan completion and plan
+                                                     word of ``mdt_ffw``
+sdf_fiv_ctl  mdt_fiv_ctl  ``STAGES`` 11              tag counter, plan table,
+                                                     output rounding and
+                                                     saturation of ``mdt_fiv``
 sdf_plan     mdt_sdf_plan ``STAGES`` 11              plan engine of ``mdt_ffw``
 sdf_ffw_bf6  mdt_sdf_bf   ``STAGE`` 6, ``INVERSE``   forward stages 0 to 6, flop
                           0, ``DW`` 18               feedback (64 samples, 1 to
@@ -333,14 +350,16 @@ or 256x32 (inverse) in stages 8 and 9, and a 512x64 beside a 512x8 or
 
 The following table gives the size of each block, measured by ``make
 synth`` with ``MDT_UNIT`` set to the block and ``FLOW_DIR`` outside the
-source tree, on commit 20010d4. The figures are the totals of the
-flow's synthesis statistics (``synth_stat.txt``). ``make synth-report`` only
-reads the units under ``mdt_top``, so it gives no block figures. Cells
-include the macros.
+source tree, on commit 20010d4 (the control blocks on commit d623073). The
+figures are the totals of the flow's synthesis statistics
+(``synth_stat.txt``). ``make synth-report`` only reads the units under
+``mdt_top``, so it gives no block figures. Cells include the macros.
 
 ============ ======= =============== ========== ====== =====================
 Block        Cells   Cell area (um2) Flip-flops Macros Macro area (um2)
 ============ ======= =============== ========== ====== =====================
+sdf_ffw_ctl    2,167          35,864        292      0         0
+sdf_fiv_ctl      354           8,912        120      0         0
 sdf_plan      10,585         147,470      1,177      0         0
 sdf_ffw_bf6    7,760         189,589      2,407      0         0
 sdf_ffw_bf9    3,264          51,492        453      2   110,727
@@ -353,48 +372,36 @@ sdf_fiv_tw3   15,486         200,143        978      0         0
 sdf_fiv_tw4   15,488         184,565        623      0         0
 ============ ======= =============== ========== ====== =====================
 
-The rest of each transform is logic of ``mdt_ffw`` and ``mdt_fiv``
-themselves and lies in no block. In ``mdt_ffw`` that is the job settings
-and the tag counter, the input register with the template shift, the plan
-table, the template spectrum peak with the plan completion and the plan
-word output. In ``mdt_fiv`` it is the tag counter, the plan table and the
-output rounding and saturation with its register. A run cannot take part
-of a module, so these paths can be laid out only after an RTL change that
-moves them into modules of their own, or in a whole run of a transform.
-Neither has been done, so these paths have not been laid out. The
-following table gives their size, measured by ``make synth`` with
-``MDT_UNIT`` set to the unit, ``VERILOG_TOP_PARAMS="MAX_BINS 2048"`` and
-the core and the plan engine as black boxes (``SYNTH_BLACKBOXES``), on
-commit 20010d4. The target ends with an error after the statistics are
-written, because the netlist with black boxes cannot be read into the
-flow's database.
-
-======== ===== =============== ==========
-Unit     Cells Cell area (um2) Flip-flops
-======== ===== =============== ==========
-mdt_ffw  2,205          35,782        292
-mdt_fiv    355           8,998        120
-======== ===== =============== ==========
+Up to commit abd8746 the logic of the control blocks was part of
+``mdt_ffw`` and ``mdt_fiv`` themselves and lay in no block. It was then
+2,205 and 355 cells (``make synth`` of the unit at 2,048 points with the
+core and the plan engine as black boxes, commit 20010d4). The control
+modules keep its statements and registers and add no pipeline stage.
 
 A block run takes its port budgets from ``syn/mdt_top.sdc`` like every
 unit (section 3): 5.0 ns maximum and 0 ns minimum on every port. Inside a
 transform, every path through a block port runs from flip-flop to
-flip-flop. From the RTL, every block output is a flip-flop of the block or,
-in a slot, a multiplexer behind flip-flops, and every block input is driven
-by such an output, directly or through the snapshot, tag and plan-table
-selection of the transform. The part of such a path in front of a block
-input is therefore a few gates, far less than the 5 ns that the block run
-allows for it, so the budgets are pessimistic for setup. The 0 ns minimum
-is pessimistic for hold in the same way, and a block gets hold buffers on
-its ports that the transform does not need. This follows from the RTL and
+flip-flop. From the RTL, every output of a stage, slot or plan-engine block
+is a flip-flop of the block or, in a slot, a multiplexer behind flip-flops.
+A control block also has outputs that are a few gates behind its inputs:
+the snapshot fields and the tag of the input sample (to the plan engine and
+the core), and the plan completion and the plan word read with the tag of
+the core output (to the plan engine and ``mdt_xsp``). Every block input is
+driven by such an output or by a register of ``mdt_fir``, ``mdt_xsp`` or
+``mdt_sch``. The part of such a path in front of a block input is therefore
+a few gates, far less than the 5 ns that the block run allows for it, so
+the budgets are pessimistic for setup. The 0 ns minimum is pessimistic for
+hold in the same way, and a block gets hold buffers on its ports that the
+transform does not need. This follows from the RTL and
 has not been timed. The block runs do not check that the driving part of a
 path stays below 5 ns, and the wires between blocks are in no run. The up
 position of slot 4 in ``mdt_ffw`` and the down position of slot 4 in
 ``mdt_fiv`` are wires through the slot, which a block run times as
-port-to-port paths.
+port-to-port paths, as are the paths of a control block from an input to
+an output port.
 
 The plan engine is the first block laid out, and it meets every target
-(section 6). The other nine blocks have not been laid out.
+(section 6). The other eleven blocks have not been laid out.
 
 6 Results
 =========

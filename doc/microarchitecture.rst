@@ -24,10 +24,10 @@ mdt_seq      mdt_seq
 mdt_sch      mdt_sch, mdt_sch_feed
 mdt_pil      mdt_pil, mdt_pil_bg, mdt_pil_tab (generated tables)
 mdt_fir      mdt_fir
-mdt_ffw      mdt_ffw, mdt_sdf_core, mdt_sdf_bf, mdt_sdf_tw, mdt_sdf_dly,
-             mdt_twiddle_rom (generated)
+mdt_ffw      mdt_ffw, mdt_ffw_ctl, mdt_sdf_plan, mdt_sdf_core, mdt_sdf_bf,
+             mdt_sdf_tw, mdt_sdf_dly, mdt_twiddle_rom (generated)
 mdt_xsp      mdt_xsp
-mdt_fiv      mdt_fiv
+mdt_fiv      mdt_fiv, mdt_fiv_ctl
 mdt_pk       mdt_pk, mdt_pk_thr, mdt_pk_cand, mdt_pk_rec, mdt_sqrt, mdt_div
              (common)
 mdt_wr       mdt_wr

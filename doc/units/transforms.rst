@@ -45,10 +45,13 @@ The submodules are listed in the following table.
 ================ ===============================================================
 Module           Contents
 ================ ===============================================================
-mdt_ffw          input stage, plan engine, plan table, K forward stages and
-                 their twiddle slots
-mdt_fiv          plan table, K inverse stages of 21 bits and their slots,
-                 output rounding of the real part
+mdt_ffw          instances of mdt_ffw_ctl, the plan engine and the core with
+                 K forward stages and their twiddle slots
+mdt_ffw_ctl      job settings and tags, input register with the template
+                 shift, plan table, template peak and plan word
+mdt_fiv          instances of mdt_fiv_ctl and the core with K inverse stages
+                 of 21 bits and their slots
+mdt_fiv_ctl      job tags, plan table, output rounding of the real part
 mdt_xsp          template spectrum RAM, spectrum product, shift and saturation
 mdt_sdf_plan     plan engine: bounds, product shift, inverse plan and gain
 mdt_sdf_core     the K stages and the slots of one transform

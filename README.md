@@ -94,7 +94,7 @@ clone of commit de7554b, with the machine otherwise idle, took 32 minutes
 | `make top-latency` | latency of every frame of the latency cases |
 | `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit, and OpenSTA at the slow and fast corners before placement (outside CI) |
 | `make mul-study` | the multiplier mapping options on one 19 x 18 multiplier, synthesized and timed (outside CI) |
-| `make pnr`, `make pnr-report` | the OpenROAD flow to layout, one unit at a time from `syn/config.mk` and `syn/mdt_top.sdc`, because the whole block is far above what the flow routes in a few hours; the transforms are laid out as ten blocks at 2,048 points (plan engine, stages and twiddle slots, `PNR_SDF_BLOCKS`), which hold every stage, slot and plan-engine path of the full size, while the input, plan-table and output logic of `mdt_ffw` and `mdt_fiv` themselves lies in no block (Layout, section 5.1); the report prints cells, area, utilization, worst setup and hold slack at both corners, unrouted nets and DRC count per unit (outside CI; only part of the design is laid out, known issue K6) |
+| `make pnr`, `make pnr-report` | the OpenROAD flow to layout, one unit at a time from `syn/config.mk` and `syn/mdt_top.sdc`, because the whole block is far above what the flow routes in a few hours; the transforms are laid out as twelve blocks at 2,048 points (control modules, plan engine, stages and twiddle slots, `PNR_SDF_BLOCKS`), which hold every path of the full size apart from the wires between blocks (Layout, section 5.1); the report prints cells, area, utilization, worst setup and hold slack at both corners, unrouted nets and DRC count per unit (outside CI; only part of the design is laid out, known issue K6) |
 | `make ram-check` | the two-port and single-port SRAM macro wrappers (256x32) in Icarus with the PDK's SRAM models: writes and reads after reset, no two-port write lands in reset or in the first cycle after it, the single-port write of that cycle lands (part of `make check`; needs Icarus and the PDK's SRAM views, as `make lint` does) |
 | `make gls` | the netlist of `make synth` in Icarus with the IHP SG13G2 cell and SRAM models: reset from X, then one PULSE and one CODED frame against the reference model's records (outside CI, about 35 minutes after `make synth`) |
 
