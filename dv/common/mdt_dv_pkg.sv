@@ -303,14 +303,38 @@ package mdt_dv_pkg;
   string expect_fail = "";
   int expect_hits = 0;
 
+  function automatic bit dv_expected(string msg);
+    if (expect_fail == "" || !dv_contains(msg, expect_fail)) return 0;
+    $display("EXPECTED FAILURE: %s", msg);
+    expect_hits++;
+    return 1;
+  endfunction
+
   function automatic void dv_fail(string msg);
-    if (expect_fail != "" && dv_contains(msg, expect_fail)) begin
-      $display("EXPECTED FAILURE: %s", msg);
-      expect_hits++;
-      return;
-    end
+    if (dv_expected(msg)) return;
     $display("TEST FAILED: %s", msg);
     $fatal(1, "%s", msg);
+  endfunction
+
+  // A measured figure against its target (frame latency, float ranges) fails
+  // the case at its end rather than at once. The case then runs its whole
+  // stimulus and still writes its coverage file before it stops.
+  int late_failures = 0;
+
+  function automatic void dv_fail_late(string msg);
+    if (dv_expected(msg)) return;
+    $display("TEST FAILED: %s", msg);
+    late_failures++;
+  endfunction
+
+  // End of a case, called before TEST PASSED
+  function automatic void dv_case_end();
+    if (late_failures == 0) return;
+`ifdef MDT_COVERAGE
+    // $fatal leaves without the coverage write of the generated main
+    $c("Verilated::threadContextp()->coveragep()->write();");
+`endif
+    $fatal(1, "%0d late failures", late_failures);
   endfunction
 
   function automatic bit dv_contains(string text, string part);

@@ -44,7 +44,7 @@ module mdt_latency_mon;
     $display("LATENCY frame=%0d bins=%0d cycles=%0d limit=%0d", frame, bins_of[frame], latency,
              limit);
     if (enforce && limit > 0 && latency > limit)
-      dv_fail($sformatf("frame %0d latency %0d above %0d", frame, latency, limit));
+      dv_fail_late($sformatf("frame %0d latency %0d above %0d", frame, latency, limit));
     last_accept.delete(frame);
   endtask
 

@@ -1162,6 +1162,7 @@ module tb_dv_selftest;
       dv_fail({"unknown case ", test_name});
     ->case_go;
     wait (case_done);
+    dv_case_end();
     $display("TEST PASSED");
     $finish;
   end

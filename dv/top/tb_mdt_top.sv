@@ -882,7 +882,7 @@ module tb_mdt_top;
         float_path
     );
     rc = $system(cmd);
-    if (rc != 0) dv_fail($sformatf("float model comparison failed (exit %0d)", rc));
+    if (rc != 0) dv_fail_late($sformatf("float model comparison failed (exit %0d)", rc));
   endtask
 
   // ==========================================================================
@@ -1869,6 +1869,7 @@ module tb_mdt_top;
     rand_frames = (rand_size == MDT_SIZE_2048) ? (rand_coded ? 3 : 4) : (rand_coded ? 4 : 6);
     ->case_go;
     wait (case_done);
+    dv_case_end();
     $display("TEST PASSED");
     $finish;
   end
