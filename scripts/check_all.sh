@@ -63,7 +63,7 @@ cov_dir=$(cd "$build" && pwd)/cov/dat
 rm -rf "$cov_dir"
 mkdir -p "$cov_dir"
 launch test env COVERAGE_DIR="$cov_dir" SEEDS="1 2" make --no-print-directory -j "$jobs" \
-  BUILD="$build" JOBS="$jobs" VL_EXTRA_FLAGS="--coverage-line --coverage-user" test
+  BUILD="$build" JOBS="$jobs" VL_EXTRA_FLAGS="--coverage-line --coverage-user -DMDT_COVERAGE" test
 
 launch lint make --no-print-directory BUILD="$build" lint
 launch elab make --no-print-directory BUILD="$build" elab
@@ -130,11 +130,11 @@ fi
 
 # Coverage of the shipped RTL from the same runs
 begin=$(date +%s)
-make --no-print-directory BUILD="$build" COVERAGE_DIR="$cov_dir" coverage-report \
-  > "$build/coverage.out" 2>&1
+make --no-print-directory BUILD="$build" COVERAGE_DIR="$cov_dir" COV_RESULTS="$build/results" \
+  SEEDS="1 2" coverage-report > "$build/coverage.out" 2>&1
 rc=$?
 echo $(($(date +%s) - begin)) > "$build/coverage.time"
-grep -E '^(FAIL|SKIP|total|mdt_|common|transforms|cover)' "$build/coverage.out" | head -60
+grep -E '^(FAIL|total|mdt_|common|transforms|cover|Cases merged)' "$build/coverage.out" | head -60
 record "make coverage-report" $rc
 
 # Mutants of the units whose own tests pass

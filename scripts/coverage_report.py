@@ -104,23 +104,48 @@ def read_dat(path):
     return points
 
 
-def merge(dat_dir, tests, known, merged):
-    """Merged case count, 0 on failure."""
-    inputs = []
+def read_results(results_dir, tests):
+    """Result word of every case (PASS, XPASS, XFAIL, FAIL), None when it has none."""
+    results = OrderedDict()
     for test in tests:
-        # One file per seed the case ran with
-        found = [path for path in sorted(glob.glob(os.path.join(dat_dir, test + ".seed*.dat")))
-                 if os.path.getsize(path) > 0]
-        if found:
-            inputs.extend(found)
-        elif test in known:
-            # A case that stops on its failure writes no coverage file
-            print("SKIP coverage of %s: listed known failure, no coverage file" % test)
+        path = os.path.join(results_dir, test)
+        word = None
+        if os.path.isfile(path):
+            with open(path) as handle:
+                fields = handle.readline().split()
+            if len(fields) >= 2 and fields[0] in ("PASS", "XPASS", "XFAIL", "FAIL") \
+                    and fields[1] == test:
+                word = fields[0]
+            else:
+                fail("%s: cannot parse the result line" % path)
         else:
-            fail("coverage file missing for %s in %s" % (test, dat_dir))
+            fail("no result for %s in %s: the case was not run" % (test, results_dir))
+        results[test] = word
+    return results
+
+
+def merge(dat_dir, results, seeds, known, merged):
+    """Files merged of every case; an empty dict on failure."""
+    inputs = []
+    files = OrderedDict()
+    for test, result in results.items():
+        files[test] = 0
+        if result is None:
+            continue
+        if result == "FAIL":
+            fail("%s failed and is not a listed known failure" % test)
+        # One file per seed; every case that was run must have written it
+        for seed in seeds:
+            path = os.path.join(dat_dir, "%s.seed%s.dat" % (test, seed))
+            if os.path.isfile(path) and os.path.getsize(path) > 0:
+                inputs.append(path)
+                files[test] += 1
+            else:
+                fail("no coverage file %s: the case stopped before its end%s" % (
+                    path, " (listed known failure)" if test in known else ""))
     if not inputs:
         fail("no coverage file to merge")
-        return 0
+        return {}
     if os.path.exists(merged):
         os.remove(merged)
     result = subprocess.run(["verilator_coverage", "--write", merged] + inputs,
@@ -128,8 +153,29 @@ def merge(dat_dir, tests, known, merged):
     if result.returncode != 0 or not os.path.isfile(merged):
         print(result.stdout)
         fail("verilator_coverage --write %s exited with %d" % (merged, result.returncode))
-        return 0
-    return len(inputs)
+        return {}
+    return files
+
+
+def print_cases(results, files, seeds, known):
+    """Cases merged, with every known failure and every case short of files named."""
+    counts = OrderedDict((word, 0) for word in ("PASS", "XPASS", "XFAIL", "FAIL"))
+    for test, result in results.items():
+        if result in counts and files[test] > 0:
+            counts[result] += 1
+    print("")
+    print("Cases merged: %d coverage files of %d of %d cases, seeds %s" % (
+        sum(files.values()), sum(1 for count in files.values() if count > 0), len(results),
+        " ".join(seeds)))
+    print("  %d passed, %d listed known failures that failed, %d listed known failures "
+          "that passed, %d failed" % (counts["PASS"], counts["XFAIL"], counts["XPASS"],
+                                      counts["FAIL"]))
+    for test, result in results.items():
+        if result == "PASS" and files[test] == len(seeds):
+            continue
+        print("  %-6s %-44s %d of %d files%s" % (
+            result or "NONE", test, files[test], len(seeds),
+            ", listed known failure" if test in known else ""))
 
 
 def expand(span):
@@ -163,6 +209,8 @@ def main():
     parser = argparse.ArgumentParser(description="Per-unit coverage of an instrumented run")
     parser.add_argument("--dat-dir", required=True)
     parser.add_argument("--tests", required=True, help="bench.case names, space separated")
+    parser.add_argument("--seeds", required=True, help="seeds every case ran with, space separated")
+    parser.add_argument("--results-dir", required=True, help="result file of every case")
     parser.add_argument("--known", default="", help="known failures, space separated")
     parser.add_argument("--file-list", required=True)
     parser.add_argument("--points", required=True)
@@ -206,10 +254,16 @@ def main():
                 fail("%s:%d: %s is not a listed cover point" % (args.known_misses, number, name))
             known_misses[name] = reason
 
-    merged_count = merge(args.dat_dir, tests, set(args.known.split()), args.merged)
-    if not merged_count:
+    seeds = args.seeds.split()
+    if not seeds:
+        fail("no seed given")
+    known = set(args.known.split())
+    results = read_results(args.results_dir, tests)
+    files = merge(args.dat_dir, results, seeds, known, args.merged)
+    if not files:
         print("coverage: FAIL")
         return 1
+    merged_count = sum(files.values())
     points = read_dat(args.merged)
 
     # Sum over instances: a point is hit when any instance hits it
@@ -273,8 +327,11 @@ def main():
                      if all((path, "-", "file") in exclusions
                             for path in shipped if unit_of(path) == unit))
 
+    print_cases(results, files, seeds, known)
+
     print("")
-    print("Coverage of the shipped RTL (%d of %d cases merged)" % (merged_count, len(tests)))
+    print("Coverage of the shipped RTL (%d coverage files of %d cases merged)" % (
+        merged_count, len(tests)))
     print("%-12s %8s %8s %8s %8s  %s" % ("unit", "lines", "line %", "branches", "branch %", "result"))
     total = {"line": [0, 0], "branch": [0, 0]}
     for unit, stat in stats.items():

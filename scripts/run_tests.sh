@@ -66,8 +66,12 @@ run_case() {
     for seed in $seeds; do
       seed_log=$log
       [ "$seed" != "$first_seed" ] && seed_log="$build/logs/$name.seed$seed.log"
+      # A stale coverage file would stand in for a run that wrote none
       cov_arg=""
-      [ -n "${COVERAGE_DIR:-}" ] && cov_arg="+verilator+coverage+file+${COVERAGE_DIR}/${name}.seed${seed}.dat"
+      if [ -n "${COVERAGE_DIR:-}" ]; then
+        rm -f "${COVERAGE_DIR}/${name}.seed${seed}.dat"
+        cov_arg="+verilator+coverage+file+${COVERAGE_DIR}/${name}.seed${seed}.dat"
+      fi
       (cd "$build/$bench" && timeout "${TEST_TIMEOUT:-1200}" "./$(basename "$exe")" \
         +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$case_name" $cov_arg) > "$seed_log" 2>&1
       seed_rc=$?

@@ -4,14 +4,17 @@
 
 COV_BUILD   ?= $(BUILD)/cov
 COVERAGE_DIR ?= $(abspath $(COV_BUILD))/dat
-COV_FLAGS   := --coverage-line --coverage-user
+COV_RESULTS ?= $(COV_BUILD)/results
+COV_SEEDS    = $(or $(SEEDS),$(SEED))
+COV_FLAGS   := --coverage-line --coverage-user -DMDT_COVERAGE
 
 # The coverage set-up function of the top bench (about 35,000 points in one
 # function) is start-up code and is compiled at -O0 with the rest of it
 # (VL_OPT in the Makefile). GCC needs over 40 minutes for it at -O1.
 
 COV_REPORT = python3 scripts/coverage_report.py --dat-dir $(COVERAGE_DIR) \
-             --tests "$(TESTS)" --known "$(KNOWN_FAILURES)" --file-list $(TOP_F) \
+             --tests "$(TESTS)" --seeds "$(COV_SEEDS)" --results-dir $(COV_RESULTS) \
+             --known "$(KNOWN_FAILURES)" --file-list $(TOP_F) \
              --points dv/cover/cover_points.txt --exclusions dv/cover/exclusions.txt \
              --known-misses dv/cover/known_misses.txt \
              --merged $(COVERAGE_DIR)/merged.dat --missed
