@@ -996,17 +996,39 @@ Target                    Action
 
 ``COVERAGE_DIR`` defaults to ``$(BUILD)/cov/dat``. Each case writes
 ``<bench>.<case>.seed<N>.dat`` there for every seed it runs with, and the
-merged file is ``merged.dat`` in the same folder. The report is written by
-``scripts/coverage_report.py``. Both targets fail, with a ``FAIL`` line, when
-any of the following holds:
+merged file is ``merged.dat`` in the same folder. The instrumented benches
+are built with ``-DMDT_COVERAGE``. The report is written by
+``scripts/coverage_report.py`` and reads the result of every case from
+``COV_RESULTS`` (default ``$(BUILD)/cov/results``, the result folder of the
+instrumented run).
+
+A case writes its coverage file when it reaches its end. A case that passes
+ends through ``$finish``, and Verilator writes the file after it. A case
+with a late failure (section 10) writes the file in ``dv_case_end`` just
+before its ``$fatal``. Every known failure is listed for the latency or for
+the float comparison, so it is expected to reach its end, and then its file
+is merged and its stimulus counted while the case is still reported as a
+known failure. A case that stops earlier writes no file and is not counted,
+and the coverage targets fail for it. This holds for a check that ends the
+case at once, the cycle watchdog, an assertion of a bound checker, a crash
+and the runner's time-out, whether the case is listed as a known failure or
+not. The runner deletes the file of a case before the case starts, so an
+older file cannot stand in for it.
+
+The report begins with the cases it merged: the number of coverage files
+and of cases, the seeds, the count of each result, and each case whose
+result is other than a pass, so the listed known failures that were merged
+are named. Both targets fail, with a ``FAIL`` line, when any of the
+following holds:
 
 - line or branch coverage of the shipped RTL as a whole or of one unit is
   below 90 %,
 - a cover point of ``dv/cover/cover_points.txt`` has a count of 0 or is
   missing from the merged file, unless it is listed in
   ``dv/cover/known_misses.txt`` with its reason,
-- the coverage file of a case is missing, unless the case is a listed known
-  failure (a case that stops on its failure writes no file),
+- a case has no result, or a case that was run has no coverage file for one
+  of its seeds, listed known failures included,
+- a case failed and is not a listed known failure,
 - a shipped file has no coverage point and no exclusion, an exclusion
   matches no point, or a line of a coverage file or of the lists cannot be
   parsed.
@@ -1043,8 +1065,24 @@ total        1855/1864  99.5     1216/1220  99.7     pass
 ============ ========== ======== ========== ======== ======
 
 The ``top`` row has no points, because ``mdt_top`` and ``mdt_lane`` hold
-only instances and continuous assignments. The listed known failures stop
-before writing a coverage file and are skipped.
+only instances and continuous assignments. In that run the listed known
+failures stopped at their first failure without a coverage file and were
+left out, so the figures do not hold their stimulus. They have not been
+measured since with the known failures merged.
+
+The effect was measured on three top-level cases with seed 1 (``make
+coverage JOBS=2 TESTS="top.dark_last_512 top.dark_tail_512
+top.coded_zs_512_first"``). Before the known failures wrote their files,
+only dark_last_512 was merged, giving 602 of 1,798 line points (33.5 %) and
+1,090 of 1,228 branch points (88.8 %). With all three merged the figures
+were 1,059 of 1,798 (58.9 %) and 1,179 of 1,228 (96.0 %). Both runs fail
+the 90 % limit, because three cases are far from the full set. The eleven
+listed known failures alone, with seed 1 (``make coverage JOBS=2`` with
+``TESTS`` set to the list), each reached its end and failed only on its
+listed figure: the float ranges of the ten CODED cases and the latency of
+every frame of dark_tail_512 (7,223 to 7,234 cycles). All eleven files
+were merged, giving 1,443 of 1,798 line points (80.3 %) and 1,179 of 1,228
+branch points (96.0 %).
 
 Every cover point of the test plan was hit in that run, and
 ``dv/cover/known_misses.txt`` is empty. Five points had a count of 0 before
@@ -1173,3 +1211,12 @@ make top-latency                    latency cases, largest latency per case
 A case passes when its binary exits with 0, prints ``TEST PASSED`` and never
 ``TEST FAILED``. Every case has a cycle watchdog. The seeds of the photon
 model, the memory stalls and the templates are fixed in the cases.
+
+A failed check prints ``TEST FAILED`` and ends the case at once through
+``$fatal``. Two measured figures are the exception: the frame latency
+against its bound (``mdt_latency_mon``) and the float comparison of the
+ranges. Their failures print ``TEST FAILED`` when they are found and are
+counted, and the case goes on to its end. There ``dv_case_end`` ends it
+through ``$fatal`` if any was counted, so the case still fails with exit
+status 1, but only after its whole stimulus has run and its coverage file
+has been written (section 8.2).

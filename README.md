@@ -87,7 +87,7 @@ clone of commit de7554b, with the machine otherwise idle, took 32 minutes
 | `make lint` | Verilator -Wall and slang on the simulation build, slang on the synthesis build with the SRAM macro views |
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level case; `make test-<bench>` runs one bench; `SEEDS="1 2"` runs each case with several seeds |
-| `make coverage` | every case built with Verilator line and user coverage, merged and reported per unit; fails below 90 % of lines or branches or on a cover point not hit |
+| `make coverage` | every case built with Verilator line and user coverage, merged and reported per unit, the listed known failures included (they run to their end before they fail); the report names the cases merged and fails below 90 % of lines or branches, on a cover point not hit, or when a case that was run left no coverage file |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt` |
 | `make formal` | SymbiYosys proofs of the increment merge, of buffer ownership and template reads, and of the pile-up saturation invariants (`make formal-hst`, `make formal-sch`, `make formal-pil`) |
 | `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
@@ -112,7 +112,7 @@ listed in the known-issues document.
 | Pile-up output against float64 | 2 LSB | 1.03 LSB worst over 354,736 bins | `make test-pil` (case `pil.sweep`) |
 | Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none | `make test-hst`, `make run-top.rate_burst` |
 | Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips, 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %) and 99.5 % with chips of random height; every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
-| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines, 99.7 % of branches, every cover point hit (commit 9f2f404, whose report failed only on the missing file of `lmodel.peak_rules`) | `make check` (instrumented runs, then `make coverage-report`) |
+| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines, 99.7 % of branches, every cover point hit (commit 9f2f404, whose report failed only on the missing file of `lmodel.peak_rules`; the eleven listed known failures wrote no coverage file then and are not in these figures) | `make check` (instrumented runs, then `make coverage-report`) |
 | Mutants, 30 one-line faults | each killed, at most two waived | 29 killed, 1 waived as proved equivalent (commit 9f2f404) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 838,168 cells, 20.66 mm2 with 7.82 mm2 of SRAM macros (commit ee5c25d) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns | 3.695 ns slow corner, 9.014 ns fast corner; worst port path 1.822 ns (penable to pslverr), commit ee5c25d | `make sta` |
