@@ -15,7 +15,7 @@ Id    Issue
 K3    The latency target is measured from the last accepted timestamp, so
       dark shots at the end of a frame add their periods to it. With three
       dark shots of 600 cycles at the end of 512-bin frames the measured
-      latency is 7,226 cycles against 6,000 (``make top-latency``, case
+      latency is up to 7,234 cycles against 6,000 (``make top-latency``, case
       ``top.dark_tail_512``). No schedule can complete a frame before its
       last shot; frames whose last shot takes an event stay within the
       target (``top.dark_last_512``).

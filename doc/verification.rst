@@ -740,7 +740,7 @@ shot_timeout               pass     8 s    7 s
 pileup                     pass     170 s  76 s   CLAMP and NOBG records seen and bit-exact
 saturate_coded             pass     153 s  67 s   HSAT, STAT_SAT and ASAT seen and
                                                   bit-exact
-dark_tail_512              fail     -      -      latency 7,226 cycles, open point 4
+dark_tail_512              fail     -      -      latency 7,234 cycles, open point 4
 coded_auto_2048_first      fail     -      -      float ranges 182 of 185 (98.4 %), open
                                                   point 6
 coded_auto_1024_multi      fail     -      -      float ranges 189 of 192 (98.4 %) with

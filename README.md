@@ -106,7 +106,7 @@ listed in the known-issues document.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, 2,048 bins, last event to frame-record response | 21,500 cycles | 21,197 cycles worst (dark last shot), 20,799 (late foreign photon) | `make top-latency` |
-| Latency, 512 bins | 6,000 cycles | 5,837 cycles worst (dark last shot); 7,226 with three dark shots at the end of the frame (known issue K3) | `make top-latency` |
+| Latency, 512 bins | 6,000 cycles | 5,837 cycles worst (dark last shot); 7,234 (worst of four frames) with three dark shots at the end of each frame (known issue K3) | `make top-latency` |
 | Correlation SQNR, full-scale random histograms, 256-chip random binary template | 55 dB at every size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms | `make sdf-sqnr` |
 | Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON | `make sdf-sqnr` |
 | Pile-up output against float64 | 2 LSB | 1.03 LSB worst over 354,736 bins | `make test-pil` (case `pil.sweep`) |
