@@ -43,7 +43,8 @@ set_load 0.02 [all_outputs]
 # that end at pslverr. The maximum is the sum of
 #   1.50 ns  clock insertion delay at the driver (the top tree is not built)
 #   0.70 ns  sg13g2_dfrbp_1 CLK to Q at the slow corner, 0.33 ns clock
-#            transition and 0.065 pF load
+#            transition and 0.065 pF load (the sg13g2_dfrbpq_1 that
+#            synthesis puts on these outputs takes 0.66 ns)
 #   1.00 ns  wire and buffers between the units
 # The minimum stays 0 ns for the reason given above. Every other port keeps
 # the 40 % budget, and mdt_top has no such class.
