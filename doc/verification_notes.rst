@@ -135,7 +135,8 @@ with a hand-built lane stream and compares every record bit-exactly with
 ``lm_channel``. Each frame writes its snapshot slot, sends a template job
 when a CODED frame needs one, one data job per channel and the flush job. A
 slot is rewritten only after every record of the frame that last used it has
-arrived. The ASAT flag of a NOTPL record is not compared (case Q1 below).
+arrived. Every bit of every record is compared, the ASAT flag of a NOTPL
+record included (case Q1 below).
 The plusarg ``+trace`` prints the first and last sample of every job.
 
 The following table lists the cases.
@@ -145,7 +146,10 @@ Case     Frames
 ======== =====================================================================
 pulse    eight PULSE frames, every size in both pile-up modes
 coded    the same in CODED mode
-mixed    seven PULSE, NOTPL and CODED frames interleaved, 20 % input gaps
+mixed    eight PULSE, NOTPL and CODED frames interleaved, 20 % input gaps.
+         The last is a NOTPL frame at 256 points with AUTO clear, no
+         forward halving and 2,000 shots, whose data saturate the forward
+         transform, and the case fails if the model finds no such channel
 auto     seven CODED frames at N = 1,024 with AUTO toggled and the masks and
          peak settings changed, a template job wherever the stored spectrum
          is stale, 10 % input gaps
@@ -179,14 +183,15 @@ Each case gives the input, what the text allows and what the model assumes.
 Q1. NOTPL record ASAT.
    A CODED frame prepared without a valid template still streams its data
    through ``mdt_ffw``, ``mdt_xsp`` and ``mdt_fiv``. ``mdt_xsp`` then
-   multiplies by template RAM contents that are undefined after reset, and
-   the template saturation flag has never been cleared. The Peak Detection
-   datasheet defines ASAT as the OR over the channel's samples, so the flag
-   of the NOTPL record depends on undefined state. The model marks it
-   undefined and the lane bench masks it. The Interface Specification,
-   section 7, now makes ASAT 0 in every NOTPL record, the peak unit masks
-   it and asserts it, and the top-level bench compares it. The lane model
-   and this bench still treat it as undefined and mask it.
+   multiplies by template RAM contents that are undefined after reset, so
+   the asat side-band of these samples carries no meaning. The Interface
+   Specification, section 7, and the Peak Detection datasheet, section 3.9,
+   make ASAT 0 in every NOTPL record. The model gives ASAT 0 in every NOTPL
+   record and the lane bench compares the flag like every other bit. The
+   last frame of the mixed case saturates the forward transform on NOTPL
+   data, so the flag is checked on samples that carry asat. The model stops
+   with an error when asked for a CODED channel with neither a template nor
+   NOTPL, because the preparation rule never produces one.
 
 Q2. CLAMP without a clamp bin.
    Every shot early (S = 100, early = 100, every h = 0) makes bin 0 dead, so

@@ -357,7 +357,6 @@ package mdt_lane_model_pkg;
     lm_plan                 plan;
     int                     lags         [          $];
     bit                     asat;
-    bit                     asat_defined;
   endclass
 
   // ==========================================================================
@@ -987,7 +986,6 @@ package mdt_lane_model_pkg;
     n = cfg.log2n();
     nb = cfg.num_bins();
     res.asat = asat_any;
-    res.asat_defined = 1;
     res.gain_exp = cfg.coded ? gain : -cfg.fshift;
     res.floor_value = lm_floor_value(cfg.pk_min, w.cmax, res.gain_exp);
 
@@ -1099,6 +1097,12 @@ package mdt_lane_model_pkg;
       corr = lm_coded(cfg, d, info.asat, tpl, plan);
       w = tpl.weights;
     end else begin
+      // A CODED frame without a valid template always carries NOTPL, so
+      // no record is defined for a CODED channel that has neither
+      if (!cfg.notpl) begin
+        $display("TEST FAILED: lane model given a CODED channel with no template and no NOTPL");
+        $fatal(1);
+      end
       corr = new(d.size());
       corr.asat = info.asat;
       w = new();
@@ -1109,7 +1113,6 @@ package mdt_lane_model_pkg;
     end
     res = lm_peak(cfg, info, w, corr.re, corr.any_asat(), chan, (plan != null) ? plan.gain : 0);
     res.plan = plan;
-    if (cfg.coded && !cfg.notpl && tpl == null) res.asat_defined = 0;
     return res;
   endfunction
 

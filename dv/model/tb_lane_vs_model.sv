@@ -80,7 +80,6 @@ module tb_lane_vs_model;
   typedef struct {
     bit [MDT_REC_W-1:0] rec;
     bit                 last;
-    bit                 asat_defined;
     int                 frame;
   } expect_t;
 
@@ -89,6 +88,7 @@ module tb_lane_vs_model;
   int      records_seen = 0;
   int      mismatches = 0;
   int      mismatch_limit = 20;
+  int      notpl_saturated = 0;
 
   function automatic string rec_text(bit [MDT_REC_W-1:0] rec);
     return $sformatf(
@@ -121,16 +121,13 @@ module tb_lane_vs_model;
   always @(posedge clk) begin
     if (rst_n && pk_rec_valid) begin
       expect_t e;
-      bit [MDT_REC_W-1:0] mask;
       records_seen++;
       if (expected.size() == 0) begin
         $display("MISMATCH unexpected record: %s", rec_text(pk_rec_data));
         mismatches++;
       end else begin
         e = expected.pop_front();
-        mask = '1;
-        if (!e.asat_defined) mask[MDT_REC_FLAGS_LSB+MDT_RFLAG_ASAT] = 1'b0;
-        if (((pk_rec_data ^ e.rec) & mask) != 0 || pk_rec_last != e.last) begin
+        if (pk_rec_data != e.rec || pk_rec_last != e.last) begin
           mismatches++;
           if (mismatches <= mismatch_limit) begin
             $display("MISMATCH frame %0d", e.frame);
@@ -359,7 +356,6 @@ module tb_lane_vs_model;
         expect_t e;
         e.rec = res.records[i];
         e.last = (i == res.records.size() - 1);
-        e.asat_defined = res.asat_defined;
         e.frame = frame;
         expected.push_back(e);
         frame_pending[frame]++;
@@ -393,6 +389,20 @@ module tb_lane_vs_model;
             accepted,
             res.records.size()
         );
+      // NOTPL channel whose data alone saturate the forward transform
+      if (cfg.notpl) begin
+        lm_pil_result pinfo;
+        lm_plan fplan;
+        lm_vec fwd;
+        int fwd_mask;
+        pinfo = lm_pil(cfg, h, early, channels[c], 0);
+        fplan = lm_forward_plan(cfg.log2n(), lm_data_bound(cfg, accepted, early), MDT_DATA_FULL);
+        fwd_mask = cfg.auto_scale ? fplan.fwd : cfg.sfwd;
+        fwd = lm_ffw(cfg, pinfo.c, pinfo.asat, 0, fwd_mask);
+        if (fwd.any_asat()) notpl_saturated++;
+        $display("frame %0d NOTPL ch %0d: forward transform saturates %0d", frame, channels[c],
+                 fwd.any_asat());
+      end
       info = '0;
       info[MDT_JINFO_ACC_LSB+:MDT_ACC_W] = MDT_ACC_W'(accepted);
       send_job(h, channels[c], MDT_JOB_DATA, slot, early, info);
@@ -584,6 +594,18 @@ module tb_lane_vs_model;
         run_frame(4, frame_cfg(3, 0, 0), channels, 0);
         run_frame(5, frame_cfg(2, 1, 1), channels, 1);
         run_frame(6, frame_cfg(2, 0, 1), channels, 0);
+        // NOTPL with no forward halving and full histograms, so that the
+        // samples reach the peak unit with asat set
+        cfg = frame_cfg(0, 1, 0);
+        cfg.notpl = 1;
+        cfg.auto_scale = 0;
+        cfg.sfwd = 0;
+        cfg.shots = 2000;
+        run_frame(7, cfg, channels, 0);
+        if (notpl_saturated == 0) begin
+          $display("TEST FAILED: no NOTPL channel saturates the forward transform");
+          $fatal(1);
+        end
       end
       default: begin
         $display("TEST FAILED: unknown case %s", test);
