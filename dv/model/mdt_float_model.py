@@ -8,9 +8,10 @@ the ring with the float ranges. Every miss is printed with its class (a
 selection, b flat top, c other), and the gain field of every echo record
 is compared with the plan of the Interface Specification.
 
-Exit status 0 only when every line was understood, every gain matches and
+Exit status 0 only when every line was understood, every gain matches,
 at least 99 % of the float detections at a peak SNR of 10 or more have an
-echo record within 1/16 bin.
+echo record within 1/16 bin and, in a channel whose planted echoes are
+given, every such detection lies near one of them.
 """
 
 import argparse
@@ -116,7 +117,14 @@ def read_frames(path):
                 elif words[0] == "FRAME":
                     frames.append({"frame": int(words[1]), "first": int(words[2]),
                                    "cfg": parse_settings(words[3:]), "template": template,
-                                   "records": []})
+                                   "records": [], "truth": {}})
+                elif words[0] == "TRUE":
+                    if not frames:
+                        fail(f"{path}:{number}: planted echo before any frame")
+                    if len(words) != 4:
+                        fail(f"{path}:{number}: unparsed line '{line.strip()}'")
+                    chan, lag, tol = int(words[1]), float(words[2]), float(words[3])
+                    frames[-1]["truth"].setdefault(chan, []).append((lag, tol))
                 elif words[0] == "REC":
                     if not frames:
                         fail(f"{path}:{number}: record before any frame")
@@ -619,6 +627,9 @@ def main():
 
     total = 0
     hits = 0
+    by_mode = {"PULSE": [0, 0], "CODED": [0, 0]}
+    planted = 0
+    strays = 0
     classes = {"a": 0, "b": 0, "c": 0}
     gain_errors = 0
     for frame in frames:
@@ -668,12 +679,23 @@ def main():
             found, thresholds, allowed, candidates, echoes = detect(cfg, y, gain, w1, w2, width,
                                                                     bg, armed, dead_from, c_max)
             ranges = [r for r, _ in seen]
+            mode = by_mode["CODED" if coded else "PULSE"]
+            truth = frame["truth"].get(chan)
             for lag, rng, snr in found:
                 if snr < SNR_MIN:
                     continue
+                if truth is not None:
+                    planted += 1
+                    if not any(abs(rng - t) <= tol for t, tol in truth):
+                        strays += 1
+                        print(f"STRAY frame {frame['frame']} ch{chan}: float range {rng:.4f} "
+                              f"SNR {snr:.2f}, planted echoes at "
+                              f"{', '.join(f'{t:.2f} +- {tol:.2f}' for t, tol in truth)}")
                 total += 1
+                mode[1] += 1
                 if any(abs(r - rng) <= RANGE_TOL for r in ranges):
                     hits += 1
+                    mode[0] += 1
                     continue
                 kind = classify(frame["frame"], chan, lag, rng, y, thresholds, allowed,
                                 candidates, echoes, ranges, cfg["pksep"], bound)
@@ -683,9 +705,14 @@ def main():
         fail("no float detection at SNR 10 or more")
     ratio = hits / total
     print(f"float ranges: {hits} of {total} detections within 1/16 bin ({100.0 * ratio:.2f} %)")
+    for name, (met, count) in by_mode.items():
+        print(f"float ranges {name}: {met} of {count}")
+    print(f"planted echoes: {planted - strays} of {planted} detections near one")
     print(f"MISS CLASSES a={classes['a']} b={classes['b']} c={classes['c']}")
     if gain_errors:
         fail(f"{gain_errors} echo records whose gain differs from the plan")
+    if strays:
+        fail(f"{strays} float detections away from every planted echo")
     if ratio < HIT_RATIO:
         fail(f"{100.0 * ratio:.2f} % below {100.0 * HIT_RATIO:.0f} %")
     print("FLOAT CHECK PASSED")

@@ -943,10 +943,12 @@ module tb_dv_selftest;
   // --------------------------------------------------------------------------
   // Every line goes to the frames file and to two faulty copies: one with
   // every echo range 40/256 bin later, one with the gain of the first CODED
-  // echo record raised by 8, which no plan of that channel can give
+  // echo record raised by 8, which no plan of that channel can give. With a
+  // filter centroid of 0 or more, each frame also lists the lag of every
+  // planted PULSE echo.
   task automatic float_frames(input int fd, input int fd_shift, input int fd_gain,
                               input mdt_cfg_t cfg, input int frames, input int first_id,
-                              inout int gain_faults);
+                              inout int gain_faults, input real centroid = -1.0);
     for (int f = 0; f < frames; f++) begin
       int first;
       first = first_id + f * int'(cfg.shots);
@@ -959,6 +961,7 @@ module tb_dv_selftest;
       $fdisplay(fd, "FRAME %0d %0d %s", f, first, cfg_image(cfg));
       $fdisplay(fd_shift, "FRAME %0d %0d %s", f, first, cfg_image(cfg));
       $fdisplay(fd_gain, "FRAME %0d %0d %s", f, first, cfg_image(cfg));
+      if (centroid >= 0.0) planted_echoes(fd, fd_shift, fd_gain, cfg, centroid);
       for (int c = 0; c < NC; c++)
       foreach (model.expect_recs[c][i]) begin
         logic [127:0] rec, shifted, gained;
@@ -977,6 +980,24 @@ module tb_dv_selftest;
         $fdisplay(fd_gain, "REC %032h", gained);
       end
       $display("float_model: frame %0d mode %0d, %0d echoes", f, cfg.mode, model.echoes_total);
+    end
+  endtask
+
+  // Planted echo lag: the mean photon time (chip start plus half the chip
+  // spread) as a bin position, less the filter centroid. Half a chip either
+  // side covers the photon spread and the early bias of the dead time.
+  task automatic planted_echoes(input int fd, input int fd_shift, input int fd_gain,
+                                input mdt_cfg_t cfg, input real centroid);
+    real binw, lag, tol;
+    binw = real'(cfg_binw_lsb(cfg));
+    tol  = real'(u_tdc.code_chip_lsb) / 2.0 / binw;
+    foreach (u_tdc.echo_mean[c, e]) begin
+      if (u_tdc.echo_mean[c][e] <= 0.0) continue;
+      lag = (real'(u_tdc.echo_pos[c][e] - int'(cfg.gate)) + real'(u_tdc.code_chip_lsb - 1) / 2.0
+             + 0.5) / binw - 0.5 - centroid;
+      $fdisplay(fd, "TRUE %0d %.3f %.3f", c, lag, tol);
+      $fdisplay(fd_shift, "TRUE %0d %.3f %.3f", c, lag, tol);
+      $fdisplay(fd_gain, "TRUE %0d %.3f %.3f", c, lag, tol);
     end
   endtask
 
@@ -1009,6 +1030,8 @@ module tb_dv_selftest;
   task automatic case_float_model();
     mdt_cfg_t cfg;
     int fd, fd_shift, fd_gain, rc, gain_faults, tpl[256];
+    int tap_sum;
+    real centroid;
     int taps[16] = '{200, 600, 1000, 1400, 1600, 1400, 1000, 600, 200, 0, 0, 0, 0, 0, 0, 0};
     mdt_rng gen;
     gen = new(64'd31);
@@ -1099,23 +1122,83 @@ module tb_dv_selftest;
     fire_shots(200, 600, 1, '1);
     float_frames(fd, fd_shift, fd_gain, cfg, 2, 208, gain_faults);
 
+    // PULSE frames with echoes that reach SNR 10 over the detection floor,
+    // each with the lags of its planted echoes
+    centroid = 0.0;
+    tap_sum = 0;
+    for (int j = 0; j < 16; j++) begin
+      centroid += real'(j * taps[j]);
+      tap_sum += taps[j];
+    end
+    centroid /= real'(tap_sum);
+    u_tdc.code_len = 1;
+    u_tdc.code_chip_lsb = 8;
+    u_tdc.code_chip[0] = 1'b1;
+    cfg.size = MDT_SIZE_2048;
+    cfg.mode = 3'b100;
+    cfg.shots = 80;
+    for (int c = 0; c < NC; c++) begin
+      u_tdc.ambient[c] = 200.0;
+      u_tdc.echo_mean[c][0] = 2.0;
+      u_tdc.echo_pos[c][0] = 1000 + 512 + 100 * c;
+      u_tdc.echo_sigma[c][0] = 2.0;
+      u_tdc.echo_mean[c][1] = 1.0;
+      u_tdc.echo_pos[c][1] = 1000 + 2048 + 64 * c;
+      u_tdc.echo_sigma[c][1] = 3.0;
+    end
+    fire_shots(160, 600, 1, '1);
+    float_frames(fd, fd_shift, fd_gain, cfg, 2, 408, gain_faults, centroid);
+
+    cfg.size = MDT_SIZE_512;
+    cfg.mode = 3'b110;
+    cfg.shots = 128;
+    for (int c = 0; c < NC; c++) begin
+      u_tdc.ambient[c] = 5.0;
+      u_tdc.echo_mean[c][0] = 0.5;
+      u_tdc.echo_pos[c][0] = 1000 + 200 + 20 * c;
+      u_tdc.echo_sigma[c][0] = 2.0;
+      u_tdc.echo_mean[c][1] = 0.2;
+      u_tdc.echo_pos[c][1] = 1000 + 700 + 10 * c;
+      u_tdc.echo_sigma[c][1] = 3.0;
+    end
+    fire_shots(256, 600, 1, '1);
+    float_frames(fd, fd_shift, fd_gain, cfg, 2, 568, gain_faults, centroid);
+
     $fclose(fd);
     $fclose(fd_shift);
     $fclose(fd_gain);
     u_tdc.close_stim();
     if (gain_faults != 1) dv_fail("no CODED echo record for the gain fault");
+    $fflush();
     rc = $system(
         $sformatf(
-            "python3 %s/dv/model/mdt_float_model.py --stim stim_float_model.txt --frames float_float_model.txt",
+            "python3 %s/dv/model/mdt_float_model.py --stim stim_float_model.txt --frames float_float_model.txt > float_float_model.out 2>&1",
             DV_ROOT
         )
     );
+    void'($system("cat float_float_model.out"));
     if (rc != 0) dv_fail($sformatf("float model comparison failed (exit %0d)", rc));
 
-    // The PULSE frames give no float detection at SNR 10 or more, so both
-    // faults have to show in the CODED frames
+    // Both modes must have compared at least one detection, and every PULSE
+    // detection must have been matched with a planted echo
+    if ($system("grep -q '^float ranges PULSE: [0-9]* of [1-9][0-9]*$' float_float_model.out") != 0)
+      dv_fail("no PULSE detection at SNR 10 or more was compared");
+    if ($system("grep -q '^float ranges CODED: [0-9]* of [1-9][0-9]*$' float_float_model.out") != 0)
+      dv_fail("no CODED detection at SNR 10 or more was compared");
+    if ($system("grep -q '^planted echoes: [1-9][0-9]* of [1-9][0-9]* detections near one$' float_float_model.out") != 0)
+      dv_fail("no PULSE detection was compared with a planted echo");
+
+    // Each faulty copy must be rejected for its own fault. The third copy
+    // plants the PULSE echoes one filter centroid late, as a float model
+    // that took the filter output index for the echo position would.
+    void'($system($sformatf(
+        "awk '$1 == \"TRUE\" { $3 = sprintf(\"%%.3f\", $3 + %.3f) } { print }' float_float_model.txt > float_float_model_true.txt",
+        centroid)));
     float_reject("float_float_model_shift", "ranges shifted by 40/256 bin", "^MISS frame ",
                  "^FLOAT CHECK FAILED: [0-9.]* % below 99 %$");
+    float_reject("float_float_model_true", "planted echoes one filter centroid late",
+                 "^STRAY frame ",
+                 "^FLOAT CHECK FAILED: [0-9]* float detections away from every planted echo$");
     float_reject("float_float_model_gain", "a gain outside the plan", "^GAIN frame 0 ch",
                  "^FLOAT CHECK FAILED: 1 echo records whose gain differs from the plan$");
   endtask
