@@ -160,16 +160,22 @@ select   spikes on a dark background that leave more than four maxima,
          a CODED frame at 512 points
 ======== =====================================================================
 
-The following table gives the results of ``make test-lvm`` at commit
-fc947cd. Every record arrived, in the expected number and order, and no
-bound checker fired.
+The following table gives the results of ``make JOBS=2 TEST_JOBS=2
+test-lvm`` (seed 1) at commit 3bfab04. Every record arrived, in the
+expected number and order, and no bound checker fired. ``SEEDS="1 2 3"
+make run-lvm.mixed`` passed with the same records for each seed, and in
+each the model found the forward transform saturated on both channels of
+the last NOTPL frame. A copy of the model that keeps in NOTPL records the
+ASAT of its own forward transform, built in a separate build folder and not
+committed, failed mixed (seed 1) on exactly those two records, with flags
+18 expected and 10 seen.
 
 ======== ======= ==========
 Case     Records Mismatches
 ======== ======= ==========
 pulse    52      0
 coded    60      0
-mixed    36      0
+mixed    38      0
 auto     45      0
 random   148     0
 select   40      0
