@@ -630,6 +630,7 @@ def main():
     by_mode = {"PULSE": [0, 0], "CODED": [0, 0]}
     planted = 0
     strays = 0
+    farthest = 0.0
     classes = {"a": 0, "b": 0, "c": 0}
     gain_errors = 0
     for frame in frames:
@@ -686,6 +687,8 @@ def main():
                     continue
                 if truth is not None:
                     planted += 1
+                    nearest = min(abs(rng - t) for t, _ in truth)
+                    farthest = max(farthest, nearest)
                     if not any(abs(rng - t) <= tol for t, tol in truth):
                         strays += 1
                         print(f"STRAY frame {frame['frame']} ch{chan}: float range {rng:.4f} "
@@ -707,7 +710,8 @@ def main():
     print(f"float ranges: {hits} of {total} detections within 1/16 bin ({100.0 * ratio:.2f} %)")
     for name, (met, count) in by_mode.items():
         print(f"float ranges {name}: {met} of {count}")
-    print(f"planted echoes: {planted - strays} of {planted} detections near one")
+    print(f"planted echoes: {planted - strays} of {planted} detections near one, "
+          f"farthest {farthest:.2f} bins")
     print(f"MISS CLASSES a={classes['a']} b={classes['b']} c={classes['c']}")
     if gain_errors:
         fail(f"{gain_errors} echo records whose gain differs from the plan")

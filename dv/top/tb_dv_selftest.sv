@@ -1185,7 +1185,8 @@ module tb_dv_selftest;
       dv_fail("no PULSE detection at SNR 10 or more was compared");
     if ($system("grep -q '^float ranges CODED: [0-9]* of [1-9][0-9]*$' float_float_model.out") != 0)
       dv_fail("no CODED detection at SNR 10 or more was compared");
-    if ($system("grep -q '^planted echoes: [1-9][0-9]* of [1-9][0-9]* detections near one$' float_float_model.out") != 0)
+    if ($system({"grep -q '^planted echoes: [1-9][0-9]* of [1-9][0-9]* detections near one, ' ",
+                 "float_float_model.out"}) != 0)
       dv_fail("no PULSE detection was compared with a planted echo");
 
     // Each faulty copy must be rejected for its own fault. The third copy
