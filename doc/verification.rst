@@ -279,6 +279,13 @@ script exits with an error when fewer than 99 % of the detections are met,
 when a gain differs, when a line cannot be parsed or when there is no
 detection to compare.
 
+A frames file may also list the planted echoes of a frame, as a lag and a
+tolerance per channel. In such a channel every float detection at SNR 10 or
+more must lie within the tolerance of a planted echo, and one that does not
+is printed as a STRAY line and makes the script exit with an error. The
+script prints the detections compared in PULSE and in CODED frames and the
+number found near a planted echo, with the largest distance to one.
+
 5 Self-Test Bench
 =================
 
@@ -314,28 +321,62 @@ model_frame   handmade PULSE and FIRST_PHOTON frames: histogram, counts, close p
 model_coded   template jobs at every size, correlation SQNR of the model       pass
               against a float correlation at least 55 dB, gain exponent
 float_model   the float script passes on the model's own records (PULSE        pass
-              MULTI_EVENT, FIRST_PHOTON, CODED). A copy with every echo range
-              40/256 bin later fails with MISS lines and the 99 % message,
-              and a copy with one CODED gain raised by 8 fails with a GAIN
-              line and the gain message
+              MULTI_EVENT, FIRST_PHOTON, CODED) with PULSE and CODED
+              detections compared and every PULSE detection near a planted
+              echo. A copy with every echo range 40/256 bin later fails with
+              MISS lines and the 99 % message, a copy with one CODED gain
+              raised by 8 fails with a GAIN line and the gain message, and a
+              copy with the planted echoes one filter centroid late fails
+              with STRAY lines and the planted-echo message
 latency       bounds of 21,500 and 6,000 cycles, an excess caught; the         pass
               watchdog fires
 ============= ================================================================ =======
 
-The results are from ``make test-dvself``.
+The results are from ``make JOBS=2 TEST_JOBS=2 test-dvself`` (seed 1) at
+commit 3e6fb42, in which all eleven cases passed.
 
 Note that ``float_model`` sets the model's mean and sigma exponent offsets
 to 0, so the thresholds are those of the Peak Detection datasheet.
 
-In ``float_model`` only the CODED frames give float detections at an SNR of
-10 or more, 122 of 123 of them within 1/16 bin with seeds 1 and 2 (``make
-run-dvself.float_model``). The PULSE frames have none, so the range
-comparison and both faulty copies are decided on the CODED frames, and PULSE
-ranges are compared in the top-level cases. Each faulty copy must make
-the script exit with an error, and its output must hold two markers: the
-MISS lines and the line with the percentage below 99 %, or the GAIN line and
-the line that counts one gain that differs from the plan. A copy rejected
-for another reason, such as the lack of any detection, fails the case.
+The first PULSE frames of ``float_model`` (40 shots MULTI_EVENT, 64 shots
+FIRST_PHOTON) stay below SNR 10, because the detection floor of CFG_PK_MIN
+= 3 is also the least SNR denominator. After the CODED frames, whose
+stimulus is unchanged, the case therefore runs two MULTI_EVENT frames of
+80 shots at 2,048 bins (echoes of 2 and 1 photons a shot) and two
+FIRST_PHOTON frames of 128 shots at 512 bins (echoes of 0.5 and 0.2
+photons a shot). Their frames list every planted echo at the mean photon
+time of its 8 LSB chip as a bin position, less the centroid of the FIR
+coefficients (4 bins), with a tolerance of half a chip (2 bins), which
+also covers the early bias of the dead time. The case fails unless the
+script reports at least one compared PULSE detection, one compared CODED
+detection and one PULSE detection near a planted echo.
+
+The following table gives the results of ``SEEDS="1 2" make JOBS=2
+run-dvself.float_model`` at commit 3e6fb42. Both seeds gave the same
+figures, because the stimulus does not depend on the random initial
+state.
+
+============================== ==============================================
+Figure                         Value
+============================== ==============================================
+PULSE ranges within 1/16 bin   74 of 74
+CODED ranges within 1/16 bin   122 of 123, the miss of class a
+all ranges within 1/16 bin     196 of 197 (99.49 %)
+PULSE near a planted echo      74 of 74, farthest 1.50 bins
+============================== ==============================================
+
+Each faulty copy must make the script exit with an error, and its output
+must hold two markers: the MISS lines and the line with the percentage
+below 99 %, the GAIN line and the line that counts one gain that differs
+from the plan, or the STRAY lines and the line that counts the detections
+away from every planted echo. A copy rejected for another reason, such as
+the lack of any detection, fails the case. The shifted copy misses all 197
+detections and the late copy has all 74 PULSE detections as STRAY lines.
+The ``lmodel.peak_rules``, ``lmodel.peak_pulse`` and ``lmodel.peak_coded``
+cases, which call the script's detection function, passed after the change
+with seed 1 (``make JOBS=2 run-lmodel.peak_pulse`` and likewise), with 168
+PULSE and 150 CODED ranges checked and none missed, the figures of the Lane
+Model Notes.
 
 6 Top-Level Cases
 =================
