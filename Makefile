@@ -78,8 +78,10 @@ all: lint test elab
 help:
 	@echo "make lint | elab | test | check | list"
 	@echo "make test-<bench> | bench-<bench> | run-<bench>.<case>"
-	@echo "make coverage | coverage-report | mutants | formal | sdf-sqnr | top-latency"
-	@echo "make synth | synth-report | sta | mul-study | pnr | pnr-report | gls (outside CI)"
+	@echo "make coverage | coverage-report | mutants | sdf-sqnr | top-latency | chain-bound"
+	@echo "make formal | formal-hst | formal-sch | formal-pil"
+	@echo "make synth | synth-report | sta | sta-selftest | mul-study | pnr | pnr-report (outside CI)"
+	@echo "make gls | gls-netlist | gls-cells | gls-expect | gls-reset | gls-frames (outside CI)"
 	@echo "make ram-check (SRAM wrappers against the PDK macro models, in make check)"
 	@echo "benches: $(BENCHES)"
 

@@ -22,7 +22,7 @@ TESTS += dvself.tdc_random dvself.tdc_rate dvself.tdc_directed dvself.tdc_negati
          dvself.latency
 
 # ----------------------------------------------------------------------------
-# Top level, from the integrator's file list
+# Top level, from the shipped file list
 # ----------------------------------------------------------------------------
 BENCHES   += top
 top_TOP   := tb_mdt_top
