@@ -6,8 +6,8 @@ Meerschaum-DTOF Layout
 ======
 
 The design is laid out unit by unit with the stock OpenROAD flow scripts
-and the IHP SG13G2 platform. The whole block (822,278 cells after
-synthesis) is far above the size that the flow places and routes in a few
+and the IHP SG13G2 platform. The whole block (838,168 cells after ``make
+synth`` on commit ee5c25d, Synthesis and Timing, section 2.3) is far above the size that the flow places and routes in a few
 hours (about 30,000 cells an hour on eight cores), so every unit of
 ``mdt_top`` is a run of its own, from the same ``syn/config.mk`` and the
 same ``syn/mdt_top.sdc``. The variable ``MDT_UNIT`` names the top module
@@ -153,7 +153,8 @@ Setting                   Value
 The decap cells are left out of the fill because they break rule M1.b.
 The repair-buffer limit is raised from the default 20 % of the instances
 because the hold repair of the port paths alone needs more than that in a
-small unit (572 hold buffers in ``mdt_seq``).
+small unit (815 repair buffers of 1,837 cells, nearly all for hold, in the
+run of ``mdt_seq`` on commit bfeea76, section 6).
 
 The platform holds back 5 % of every routing layer. In the run of
 ``mdt_sch`` with that setting the global router put 42 % of Metal2 and 38 %
@@ -247,15 +248,15 @@ mdt_xsp          14,362      2 whole, 2,048 bins
 mdt_hst          19,445     32 whole             both lanes in one unit
 mdt_pil          28,602      0 whole
 mdt_tdc          30,182      0 whole
-mdt_pk           46,512      0 whole             no size parameter
+mdt_pk           46,512      0 whole             no size-dependent logic
 mdt_fir          46,258      0 whole             no size parameter
 mdt_ffw         117,822      8 blocks            2,048 points, section 5.1
 mdt_fiv         119,715      8 blocks            2,048 points, section 5.1
 ======== ============== ====== ================= =============================
 
-``MAX_BINS`` of ``mdt_pk`` is not used inside it. ``mdt_pk`` and ``mdt_fir``
-are just above 40,000 cells and have no size parameter, so they are laid
-out whole.
+``mdt_pk`` has a ``MAX_BINS`` parameter that is not used inside it, and
+``mdt_fir`` has no size parameter. Both are just above 40,000 cells and
+have no size-dependent logic, so they are laid out whole.
 
 5.1 Transform Blocks
 --------------------
@@ -354,8 +355,8 @@ synth`` with ``MDT_UNIT`` set to the block and ``FLOW_DIR`` outside the
 source tree, on commit 20010d4 (the control blocks on commit d623073). The
 figures are the totals of the flow's synthesis statistics
 (``synth_stat.txt``), which ``make synth-report`` prints with the same
-``MDT_UNIT`` and ``FLOW_DIR``. The rows of commit 20010d4 were copied from
-the statistics by hand, because the target could not yet read a block run.
+``MDT_UNIT`` and ``FLOW_DIR``. The rows of commit 20010d4 were taken from
+the statistics file before the target could read a block run.
 For ``sdf_plan``, ``sdf_ffw_bf9`` and ``sdf_fiv_tw4`` the target prints the
 same figures from the statistics of one synthesis run of each block. The
 other rows have not been read through the target. Cells include the macros.

@@ -370,7 +370,8 @@ The three inputs ``sch_tpl_job``, ``sch_running`` and ``sch_busy`` of
 ``u_reg`` are each driven by the ``Q`` pin of a ``sg13g2_dfrbpq_1`` in
 ``u_sch``, with no cell between. On a copy of this netlist with an AND gate
 placed in ``mdt_top`` before ``u_reg/sch_busy``, the check failed as
-expected. That copy was made by hand and is not part of any make target.
+expected. That copy was edited outside the flow, is not kept in the
+repository and is not part of any make target.
 
 4 Multiplier Mapping
 ====================
