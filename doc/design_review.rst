@@ -5,15 +5,15 @@ Meerschaum-DTOF Design Review
 1 Findings
 ==========
 
-The plan was reviewed before design work by working concrete cases through
-it: requests meeting on one state, full queues, errors and resets in
-mid-operation, and a recomputation of the budgets. Each finding below was
-shown with a failing case and the plan was changed. The last column names the
-unit (``bench.case``) and top-level (``top.case``) tests that cover the
-finding. ``make test`` runs all of them, and the known-issues list names
-those that fail.
+Each finding below is a case that an earlier form of the specification
+handled wrongly: requests meeting on one state, full queues, errors and
+resets in mid-operation, and the latency and accuracy budgets. The fix
+column gives the rule that the specification now states. The last column
+names the unit (``bench.case``) and top-level (``top.case``) tests that
+cover the finding. ``make test`` runs all of them, and the known-issues
+list names those that fail.
 
-The following table lists the findings of the first review.
+The following table lists the first set of findings.
 
 ===== ============================================= ============ =========================================== =============================================================================
 Id    Failing case                                  Severity     Fix                                         Test or run
@@ -42,7 +42,7 @@ DR-7  Frame end waits for a last-of-shot that may   missed       A channel's sho
 DR-8  Coates through 1 - h/D loses about 12 LSB at  missed       Form D - h exactly, then y = h/(D - h) and  ``pil.dr8``, ``pil.sweep``
       D - h = 1                                     target       c = S ln(1 + y)
 DR-9  The template spectrum RAM gets the last       data         Two bins per word with alternating access   ``sdf.bitexact`` with the RAM access assertion, ``top.coded_2048``
-      template write and the first data read in     corruption   or a two-port RAM, with an assertion
+      template write and the first data read in     corruption   or a two-port RAM, with an assertion        (known issue K8)
       adjacent cycles
 DR-10 The flush of 2(N - 1) leaves the FIR          hang,        Flush of 2(N - 1) + 16 samples              ``fir.flush``, ``sch.stop_mid``, ``top.stop``
       look-ahead of the last PULSE channel in the   missed
@@ -52,11 +52,10 @@ DR-11 A mean of the smallest segments is inflated   missed       Lower median of
       by wide coded returns and hides a third echo  target       dead bins
 ===== ============================================= ============ =========================================== =============================================================================
 
-2 Second Review
-===============
+2 Further Findings
+==================
 
-A second reading of the plan found six more cases. They are entered here in
-the project's own terms.
+The following table lists six more cases of the same kind.
 
 ===== ============================================= ============ =========================================== =============================================
 Id    Failing case                                  Severity     Fix                                         Test or run
@@ -82,17 +81,19 @@ R2-6  A completely full ring looks empty to         hang         Equal pointers 
                                                                  writes in flight
 ===== ============================================= ============ =========================================== =============================================
 
-3 Review of Revision 2
-======================
+3 Findings of Revision 2
+========================
 
-The plan was revised for a per-job transform schedule, a detection floor and
-a new separation rule, because the first build missed the SQNR target at
-2,048 points, kept little precision at realistic counts under one fixed
-forward schedule and reported single ambient photons at very low
-background. The revision was reviewed by working cases through a small
-fixed-point model that is independent of the design.
+The specification was revised for a per-job transform schedule, a
+detection floor and a new separation rule, because the first build missed
+the SQNR target at 2,048 points, kept little precision at realistic counts
+under one fixed forward schedule and reported single ambient photons at
+very low background. The figures of the failing cases below (53.5 dB and
+17 dB) describe the earlier rules, and no test or make target of the
+repository prints them. The tests of the last column check the revised
+rules.
 
-The following table lists the findings of this review.
+The following table lists the findings of the revision.
 
 ===== ============================================= ============ =========================================== ==============================================================
 Id    Failing case                                  Severity     Fix                                         Test or run
@@ -104,7 +105,7 @@ RV-1  At 2,048 points with a 4-sample template, a   data         Each inverse tr
       53.5 dB with 7, so no frame inverse mask
       serves both
 RV-2  A 32-chip code written as 0/1 values can      missed       The template job shifts the template up     ``sdf.tpl_range``, ``lmodel.sqnr``, ``top.coded_auto_512_first``
-      only be halved, so its spectrum keeps about   target       to the stage limit and stores the spectrum
+      only be halved, so its spectrum keeps about   target       to the stage limit and stores the spectrum  (known issue K8)
       4 bits and the SQNR falls to 17 dB                         with its exponent
 RV-3  The distance rule of find_peaks in a chain    data         A maximum is removed by any larger one      ``pk.chains``, ``pk.random_sep``, ``lmodel.peak_rules``
       of rising maxima depends on the parity of     corruption,  within CFG_PK_SEP, whether or not that one
@@ -157,12 +158,12 @@ C-4   Back-to-back events of one channel on         spec         The specificati
       cycle (446 of 5,120 lost)                                  per 4 cycles with bursts of 4 is unchanged
 ===== ============================================= ============ =========================================== ==============================================================
 
-5 Code and Layout Review
-========================
+5 Code and Layout Findings
+==========================
 
-The RTL and the testbench were read against the specification after every
-unit ran at the top level, and the first layouts showed two faults of the
-RTL and the constraints. The following table lists the findings.
+The following table lists faults of the RTL, the testbench and the
+constraints found after every unit ran at the top level, two of them by the
+first layout runs. Each is tied to the test or run that shows it.
 
 ===== ============================================= ============ =========================================== ==============================================================
 Id    Failing case                                  Severity     Fix                                         Test or run
