@@ -109,7 +109,7 @@ listed in the known-issues document.
 | Latency, 512 bins | 6,000 cycles | 5,837 cycles worst (dark last shot); 7,234 (worst of four frames) with three dark shots at the end of each frame (known issue K3) | `make top-latency` |
 | Correlation SQNR, full-scale random histograms, 256-chip random binary template | 55 dB at every size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms | `make sdf-sqnr` |
 | Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON | `make sdf-sqnr` |
-| Pile-up output against float64 | 2 LSB | 1.03 LSB worst over 354,736 bins | `make test-pil` (case `pil.sweep`) |
+| Pile-up output against float64 | 2 LSB | 1.027 LSB worst over the 354,736 live bins compared at the unit outputs; 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (seed 1, commit 06b1ab9) | `make run-pil.sweep` (part of `make test-pil`) |
 | Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none | `make test-hst`, `make run-top.rate_burst` |
 | Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips, 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %) and 99.5 % with chips of random height; every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
 | Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines, 99.7 % of branches, every cover point hit (commit 9f2f404, whose report failed only on the missing file of `lmodel.peak_rules`; the eleven listed known failures wrote no coverage file then and are not in these figures) | `make check` (instrumented runs, then `make coverage-report`) |
