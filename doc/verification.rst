@@ -756,8 +756,8 @@ pulse_multi_2048           pass     309 s  65 s   float ranges 26 of 26
 pulse_multi_512            pass     405 s  83 s   float ranges 56 of 56
 pulse_first_2048           pass     466 s  97 s   float ranges 100 of 100
 pulse_first_512            pass     477 s  122 s  float ranges 131 of 131
-coded_2048                 fail     -      -      float ranges 201 of 215 (93.5 %), open
-                                                  point 6
+coded_2048                 fail     -      -      float ranges 201 of 215 (93.5 %),
+                                                  known issue K8
 coded_512                  fail     -      -      float ranges 270 of 281 (96.1 %) with
                                                   seed 1 of ``make run-top.<case>`` on
                                                   commit a941c26, known issue K8
@@ -781,16 +781,16 @@ shot_timeout               pass     8 s    7 s
 pileup                     pass     170 s  76 s   CLAMP and NOBG records seen and bit-exact
 saturate_coded             pass     153 s  67 s   HSAT, STAT_SAT and ASAT seen and
                                                   bit-exact
-dark_tail_512              fail     -      -      latency 7,234 cycles, open point 4
-coded_auto_2048_first      fail     -      -      float ranges 182 of 185 (98.4 %), open
-                                                  point 6
+dark_tail_512              fail     -      -      latency 7,234 cycles, known issue K3
+coded_auto_2048_first      fail     -      -      float ranges 182 of 185 (98.4 %),
+                                                  known issue K8
 coded_auto_1024_multi      fail     -      -      float ranges 189 of 192 (98.4 %) with
                                                   seed 1 of ``make run-top.<case>`` on
                                                   commit a941c26, known issue K8
-coded_auto_512_first       fail     -      -      float ranges 252 of 256 (98.4 %), open
-                                                  point 6
-coded_auto_256_multi       fail     -      -      float ranges 196 of 200 (98.0 %), open
-                                                  point 6
+coded_auto_512_first       fail     -      -      float ranges 252 of 256 (98.4 %),
+                                                  known issue K8
+coded_auto_256_multi       fail     -      -      float ranges 196 of 200 (98.0 %),
+                                                  known issue K8
 coded_auto_1024_graded     pass     55 s   39 s   float ranges 191 of 192 (99.5 %)
 coded_mask_2048_multi      pass     42 s   40 s
 coded_mask_1024_first      pass     21 s   21 s
@@ -932,7 +932,7 @@ wr      9     9      0      both_lanes paced to the writer's input rate
 
 Before the pacing, wr.both_lanes failed with seeds 4 to 8, because its
 stimulus offered more records than the writer's specified input rate
-(Control datasheet, writer bench). Every case except pk.random_sep,
+(Control datasheet, section 4, Verification). Every case except pk.random_sep,
 pk.float and pil.sweep also passed with seeds 9 to 20. In the hst, pk and
 wr benches the seed also changes the stimulus.
 
@@ -1082,7 +1082,10 @@ following holds:
 The following table gives the figures of ``make coverage-report`` after the
 instrumented runs of ``make check`` (every case of every bench with seeds 1
 and 2, 451 coverage files), measured by ``.ci/run`` on a fresh clone of
-commit 6e10f56. A unit passes at 90 % of its line points and of its branch
+commit 6e10f56. This is the last run whose merged report was read unit by
+unit. The later runs of ``.ci/run`` on fresh clones of commits 9f2f404 and
+de7554b gave the totals in the README, and their per-unit figures are not
+given here. A unit passes at 90 % of its line points and of its branch
 points. The transforms (``mdt_ffw``, ``mdt_xsp``, ``mdt_fiv``, the
 ``mdt_sdf_*`` files and the twiddle tables) are in one row, and the peak
 detection files with ``mdt_sqrt`` in ``mdt_pk``.
@@ -1110,6 +1113,16 @@ only instances and continuous assignments. In that run the listed known
 failures stopped at their first failure without a coverage file and were
 left out, so the figures do not hold their stimulus. They have not been
 measured since with the known failures merged.
+
+The point counts of the table (1,864 line and 1,220 branch points) belong
+to the RTL of commit 6e10f56. Fourteen RTL files changed before commit
+9f2f404, among them the pile-up unit, the register block and the RAM
+wrappers, and the RTL of commits 9f2f404
+to 05303c9, which is the same in all of them, has 1,798 line and 1,228
+branch points. The runs of the next paragraphs were made on that RTL. The
+control modules of the transforms (``mdt_ffw_ctl`` and ``mdt_fiv_ctl``)
+were split out later, and the point counts of the present RTL have not
+been measured.
 
 The effect was measured on three top-level cases with seed 1 (``make
 coverage JOBS=2 TESTS="top.dark_last_512 top.dark_tail_512
@@ -1159,9 +1172,9 @@ its kind on the listed lines.
 ============================= ====== ==========================================
 File                          Lines  Reason
 ============================= ====== ==========================================
-rtl/common/mdt_ram_sp.v       29-57  constant functions of the macro shapes,
+rtl/common/mdt_ram_sp.v       31-59  constant functions of the macro shapes,
                                      evaluated at elaboration only
-rtl/common/mdt_ram_2p.v       31-46  as above
+rtl/common/mdt_ram_2p.v       33-48  as above
 rtl/mdt_pk_thr.v              70-81  constant function of the normalization
                                      table, evaluated at elaboration only
 rtl/common/mdt_ram_sp_macro.v all    SRAM macro wrapper of the synthesis build;
@@ -1191,6 +1204,54 @@ rtl/mdt_wr.v                  188    saturation of the 7-bit record count
 
 The SRAM macro wrappers are therefore not measured in simulation. They are
 read by the synthesis build of ``make lint`` and by ``make elab``.
+
+8.5 Mutants
+-----------
+
+The mutant table ``dv/mutants/table.tsv`` lists deliberate test bugs. Each
+row is a one-line fault of the RTL, given by file, line, old text and new
+text, with the unit bench that must catch it. ``make mutants``
+(``scripts/mutants.sh``) applies each row to its own copy of the source
+tree, never to the product, builds the bench of the row's unit on the copy
+and runs its cases until one fails. A row counts as killed when a case
+fails. A copy whose line no longer holds the old text, or that does not
+build, is counted as not killed. Only the units of
+``dv/mutants/enabled_units.txt`` run, which are every unit with a row.
+
+The table has 35 rows, of which 30 are active and 5 retired. Of the active
+rows 29 run. M16 is waived as equivalent, because ``make formal-pil``
+proves that the pile-up unit saturates only on live bins, so the fault of
+the live term cannot change an output (Lane Front datasheet, section 3.1).
+A row is retired when its line is gone from the RTL, and it stays in the
+table with its reason. M17 and M18 were retired when the unused product
+bits of ``mdt_pil`` were sliced off, and M28, M29 and M30 (``mdt_pk_thr``
+and ``mdt_pk``) when a later change rewrote their lines. The following
+table gives the rows per unit.
+
+====== ==== ====== ======= =======
+Unit   Rows Run    Waived  Retired
+====== ==== ====== ======= =======
+tdc    3    3      0       0
+seq    3    3      0       0
+sch    3    3      0       0
+reg    3    3      0       0
+wr     3    3      0       0
+pil    5    2      1       2
+fir    3    3      0       0
+sdf    3    3      0       0
+hst    3    3      0       0
+pk     6    3      0       3
+total  35   29     1       5
+====== ==== ====== ======= =======
+
+The last full runs of ``make mutants`` were part of ``.ci/run`` on fresh
+clones of commits 9f2f404 and de7554b. Each gave 29 killed and 1 waived
+(M16). The README gives the figure of the last run.
+
+The runner stops a case at a wall-clock time-out and reports it as failed,
+and the script counts a row whose case failed that way as killed. The
+results of the two runs do not show whether any row was killed by the
+time-out rather than by a check, an assertion or the cycle watchdog.
 
 9 Open Points
 =============
