@@ -1301,11 +1301,50 @@ against the specification.
 10 Running
 ==========
 
-The benches are built and run by the project Makefile.
+The benches are built and run by the project Makefile. Every case of every
+bench below is part of ``make test`` and so of ``make check`` and
+``.ci/run``. ``make list`` prints the cases. Units with a ``MAX_BINS``
+parameter are built at its default of 2,048 bins, except in ``sdf256``
+(``MAX_BINS`` 256), ``sdf512`` and ``reg512`` (``MAX_BINS`` 512). The
+following table lists the benches with the document that gives their
+cases.
+
+========== ===== ==================================================
+Bench      Cases Units and cases
+========== ===== ==================================================
+tdc        11    ``mdt_tdc`` (Acquisition Units, section 6)
+seq        11    ``mdt_seq`` (Acquisition Units, section 6)
+hst        10    ``mdt_hst`` (Histogram Unit, section 6)
+sch        13    ``mdt_sch`` (Scheduler Unit, section 9)
+pil        14    ``mdt_pil`` (Lane Front, section 3)
+fir        9     ``mdt_fir`` (Lane Front, section 3)
+sdf        15    ``mdt_ffw``, ``mdt_xsp``, ``mdt_fiv`` (Transforms
+                 Datasheet, section 8)
+sdf256     14    as ``sdf`` at 256 points, every case except
+                 size_change
+sdf512     6     as ``sdf`` at 512 points: bitexact, delay, sqnr,
+                 edge, reset_mid, auto_toggle
+pk         33    ``mdt_pk`` (Peak Detection Datasheet,
+                 section 6)
+pk_arith   1     ``mdt_div`` (Peak Detection Datasheet,
+                 section 6)
+reg        15    ``mdt_reg`` (Control Units, section 4)
+reg512     6     ``mdt_reg`` at 512 bins: reset_values, bins_max,
+                 legal, pstrb, limits, random
+wr         9     ``mdt_wr`` (Control Units, section 4)
+lmodel     10    lane model (Lane Model Notes, section 2)
+lvm        6     ``mdt_lane`` against the lane model (Lane Model
+                 Notes, section 3)
+dvself     11    models without the design (section 5)
+top        55    ``mdt_top`` (section 6)
+========== ===== ==================================================
+
+The following table gives the usual commands.
 
 =================================== ===========================================
 Command                             Runs
 =================================== ===========================================
+make test-<bench>                   every case of one bench
 make test-dvself                    self-test bench, every case
 make test-top                       every top-level case
 make run-top.<case>                 one top-level case

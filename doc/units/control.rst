@@ -355,6 +355,15 @@ header          ``sw/mdt_regs.h`` values and record field macros against
 The saturation case presets two counters near 2^32 through a hierarchical
 force, because counting there takes too long.
 
+The register bench is also built for a block of 512 bins (bench
+``reg512``, ``MAX_BINS`` 512), where CFG_BINS refuses 1,024 and 2,048 and
+resets to 512. It runs six of the cases above: reset_values, bins_max,
+legal, pstrb, limits and random. Both builds are part of ``make test``
+(``make test-reg``, ``make test-reg512``) and so of ``make check`` and
+``.ci/run``. The ``.ci/run`` of commit de7554b, whose register block and
+bench are those of the present tree, ended without a failure, so every
+case of both passed there.
+
 The model predicts ``reg_tpl_scan`` before every clock edge, the scan
 length of 258 cycles and the refusal of LOAD_TPL during it. Whenever the
 scan is over and every committed sample has been written, TMAX and TSUM are

@@ -728,6 +728,31 @@ on the sample stream: the slot conflict of section 4 and a change of L
 between frames without a reset. Both affect flush samples only. The
 size_change case covers the second against the float64 reference.
 
+The same bench is also built for smaller transforms, with ``MAX_BINS`` set
+as a parameter of the build, so that the number of stages follows the
+size. Every case then runs at the sizes up to ``MAX_BINS`` and checks
+against the same float64 reference and fixed-point model. The lowcount
+case runs at ``MAX_BINS`` bins with the echo at the same fraction of the
+range. The following table lists the builds.
+
+======== ======== ====== ===== ============================================
+Bench    MAX_BINS Stages Cases Cases run
+======== ======== ====== ===== ============================================
+sdf      2,048    11     15    every case above
+sdf256   256      8      14    every case above except size_change, which
+                               needs all four sizes
+sdf512   512      9      6     bitexact, delay, sqnr, edge, reset_mid and
+                               auto_toggle, the odd stage count whose last
+                               slot has one position
+======== ======== ====== ===== ============================================
+
+All three benches are part of ``make test`` (``make test-sdf``, ``make
+test-sdf256``, ``make test-sdf512``) and so of ``make check`` and
+``.ci/run``. The ``.ci/run`` of commit de7554b ended without a failure, so
+every case of the three passed there. The control modules of the
+transforms (``mdt_ffw_ctl`` and ``mdt_fiv_ctl``) were split out after that
+run, and no later run of the smaller builds is recorded.
+
 9 Results
 =========
 
