@@ -16,8 +16,8 @@ The following table lists the RTL files per unit.
 ============ ==============================================================
 Unit         Files
 ============ ==============================================================
-common       mdt_rst_sync, mdt_ram_sp, mdt_ram_2p, mdt_fifo, mdt_mul2,
-             mdt_div
+common       mdt_rst_sync, mdt_ram_sp, mdt_ram_2p, mdt_ram_sp_macro,
+             mdt_ram_2p_macro, mdt_fifo, mdt_mul2, mdt_div
 mdt_tdc      mdt_tdc, mdt_tdc_chan
 mdt_hst      mdt_hst, mdt_hst_eng, mdt_hst_rd
 mdt_seq      mdt_seq
@@ -390,16 +390,53 @@ sample index plus one.
 
 The following table lists the shared blocks.
 
-============= ================================================================
-Block         Behaviour
-============= ================================================================
-mdt_rst_sync  asserts asynchronously, releases after two clock edges
-mdt_ram_sp    single-port RAM, one access a cycle, read data one cycle after
-              the read; above 4,096 bits it is an IHP SG13G2 macro
-              (RM_IHPSG13_1P), else flops; ``MDT_RAM_MODEL`` selects the
-              behavioural model for simulation
-mdt_ram_2p    one write port and one read port, same mapping (RM_IHPSG13_2P)
-mdt_fifo      synchronous FIFO, first word falls through, parameter depth
-mdt_mul2      signed multiplier with two pipeline stages
-mdt_div       pipelined restoring divider, one quotient bit a stage
-============= ================================================================
+================ ================================================================
+Block            Behaviour
+================ ================================================================
+mdt_rst_sync     asserts asynchronously, releases after two clock edges
+mdt_ram_sp       single-port RAM, one access a cycle, read data one cycle after
+                 the read; above 4,096 bits it is an IHP SG13G2 macro
+                 (RM_IHPSG13_1P), else flops; ``MDT_RAM_MODEL`` selects the
+                 behavioural model for simulation
+mdt_ram_2p       one write port and one read port, same mapping (RM_IHPSG13_2P)
+mdt_ram_sp_macro one single-port macro (RM_IHPSG13_1P) of the shape that
+                 ``mdt_ram_sp`` selects, 64x64 to 4096x16; test inputs driven
+                 by one register per pin group, bit masks tied high
+mdt_ram_2p_macro one two-port macro (RM_IHPSG13_2P, port A writes, port B
+                 reads) of the shape that ``mdt_ram_2p`` selects, 256x8 to
+                 1024x32; bit masks, unused port-B data inputs and test inputs
+                 driven by one register per pin group
+mdt_fifo         synchronous FIFO, first word falls through, parameter depth
+mdt_mul2         signed multiplier with two pipeline stages
+mdt_div          pipelined restoring divider, one quotient bit a stage
+================ ================================================================
+
+The macro wrappers are instantiated only in the synthesis build, without
+``MDT_RAM_MODEL``, and ``make ram-check`` simulates one of each (256x32)
+against the SRAM models of the PDK. A shape without a macro stops
+elaboration on a missing module. Each pin-group register is low
+in reset and high from the first edge after it, so a two-port write in the
+first cycle after reset is masked off. The single-port masks stay tied high
+because the reset sweep of ``mdt_hst`` writes in that cycle. The following
+table gives the ports of the two wrappers, which are those of
+``mdt_ram_sp`` and ``mdt_ram_2p``.
+
+================ ===== ============ ==========================================
+Port             Dir   Width        Description
+================ ===== ============ ==========================================
+``clk``          in    1            clock of the macro and the registers
+``rst_n``        in    1            reset of the pin-group registers
+``ram_en``       in    1            single-port access enable
+``ram_we``       in    1            single-port write (else read)
+``ram_addr``     in    log2 DEPTH   single-port address
+``ram_wdata``    in    WIDTH        single-port write data
+``ram_rdata``    out   WIDTH        single-port read data, one cycle after
+                                    the read
+``ram_wr_en``    in    1            two-port write enable (port A)
+``ram_wr_addr``  in    log2 DEPTH   two-port write address
+``ram_wr_data``  in    WIDTH        two-port write data
+``ram_rd_en``    in    1            two-port read enable (port B)
+``ram_rd_addr``  in    log2 DEPTH   two-port read address
+``ram_rd_data``  out   WIDTH        two-port read data, one cycle after the
+                                    read
+================ ===== ============ ==========================================
