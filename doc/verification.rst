@@ -195,9 +195,9 @@ only (frames with a nonzero stall field).
 In NOTPL records the model gives ASAT 0 (Interface Specification, section
 7), and the flag is compared like every other bit of the record.
 
-The model was checked in the self-test bench on handmade frames against
-values worked out by hand, on the datasheet case D - h = 1, h = 619, S = 620
-(63,783), and for the transforms against a direct float correlation (SQNR
+The model was checked in the self-test bench on directed frames against
+expected values written as constants in the bench, on the datasheet case
+D - h = 1, h = 619, S = 620 (63,783), and for the transforms against a direct float correlation (SQNR
 of 63 to 74 dB at 256 to 2,048 points with a 256-chip template).
 
 4 Float Model
@@ -314,7 +314,7 @@ axi_mem       bursts with stalls, delayed and two SLVERR responses, memory     p
               contents; 4 KB crossing, WLAST, ring bounds and overwrite caught
 ring          records read back through head and tail in a ring of 8; a head   pass
               ahead of the responses caught
-model_frame   handmade PULSE and FIRST_PHOTON frames: histogram, counts, close pass
+model_frame   directed PULSE and FIRST_PHOTON frames: histogram, counts, close pass
               cycle, Coates values, clamp and dead bins, filter, background,
               echo records with interpolation and edge; each of five record
               faults caught

@@ -509,7 +509,9 @@ sep_dense         a maximum every other lag at SEP 1 and 2 (128 survivors a
 ================= ===========================================================
 
 The expected echoes of ``chains``, ``floor``, ``largest``, ``tie_small`` and
-the directed cases are also written out by hand and compared with the model.
+the directed cases are also given in the bench itself, as constant lags or
+by a direct evaluation of the separation rule (``chains``), and compared
+with the model.
 ``random_sep`` counts the candidates removed only by a removed candidate,
 which a single pending maximum would keep, and fails below 500. It also
 counts the channels whose four largest survivors are not their first four,
