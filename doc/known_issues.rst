@@ -131,11 +131,6 @@ that are not failures of a stated target.
   run of ``make test-lmodel`` at commit fc947cd it judged 7 echoes, and
   with the seven-pulse code the 50-photon echo was found in 6 of 12
   MULTI_EVENT channels and in none of the 12 FIRST_PHOTON channels.
-- ``scripts/mutants.sh`` counts a row as killed when a case of its bench
-  fails, and the test runner reports a case stopped by its wall-clock
-  time-out as failed, so a time-out would count as a kill. The recorded
-  mutant runs do not show whether any kill came from a time-out
-  (Verification Plan, section 8.5).
 - Hold is not met with ideal clocks before placement (``make sta`` at
   commit 590c61c: worst -0.981 ns at the slow corner and -0.524 ns at the
   fast corner, at SRAM data-in pins); it is left to the repair after

@@ -1248,10 +1248,11 @@ The last full runs of ``make mutants`` were part of ``.ci/run`` on fresh
 clones of commits 9f2f404 and de7554b. Each gave 29 killed and 1 waived
 (M16). The README gives the figure of the last run.
 
-The runner stops a case at a wall-clock time-out and reports it as failed,
-and the script counts a row whose case failed that way as killed. The
-results of the two runs do not show whether any row was killed by the
-time-out rather than by a check, an assertion or the cycle watchdog.
+The runner stops a case at its wall-clock time-out (``TEST_TIMEOUT``,
+1,200 s) and reports it as ``FAIL`` with the word time-out, also when the
+case is listed as a known failure. ``scripts/mutants.sh`` counts a row
+whose first failing case ended that way as a row that could not run, never
+as a kill. Up to commit 06b1ab9 the script counted such a row as killed.
 
 9 Open Points
 =============

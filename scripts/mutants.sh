@@ -121,6 +121,10 @@ PY
   local built=$SECONDS
   if STOP_AT_FAIL=1 make -C "$work" --no-print-directory BUILD=build "$target" > "$work/run.out" 2>&1; then
     echo "SURVIVED $id $unit $file:$line_no ($((built - begin)) s build, $((SECONDS - built)) s run)"
+  elif grep -m1 -E '^FAIL ' "$work/run.out" | grep -q '(time-out'; then
+    # A wall-clock time-out of the runner is no kill, only the testbench's
+    # cycle watchdog is
+    echo "ERROR $id $unit $file:$line_no time-out of the runner, not a kill"
   else
     killer=$(grep -m1 -E '^FAIL ' "$work/run.out" | awk '{print $2}')
     echo "KILLED $id $unit $file:$line_no by $killer ($((built - begin)) s build, $((SECONDS - built)) s run)"

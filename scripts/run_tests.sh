@@ -75,13 +75,18 @@ run_case() {
       (cd "$build/$bench" && timeout "${TEST_TIMEOUT:-1200}" "./$(basename "$exe")" \
         +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$case_name" $cov_arg) > "$seed_log" 2>&1
       seed_rc=$?
+      # The runner's wall-clock limit is no verdict of the testbench
+      [ $seed_rc -eq 124 ] && echo "RUNNER TIME-OUT after ${TEST_TIMEOUT:-1200} s" >> "$seed_log"
       if [ $seed_rc -ne 0 ] || ! grep -q "TEST PASSED" "$seed_log" || grep -q "TEST FAILED" "$seed_log"; then
         rc=1
         [ "$seed_log" != "$log" ] && cat "$seed_log" >> "$log"
       fi
     done
   fi
-  if [[ "$known" == *" $name "* ]]; then
+  # A listed case fails for its listed reason, never by the wall clock
+  if grep -q "^RUNNER TIME-OUT" "$log" 2>/dev/null; then
+    result="FAIL  $name  (time-out, log: $log)"
+  elif [[ "$known" == *" $name "* ]]; then
     if [ $rc -eq 0 ]; then result="XPASS $name (listed as a known failure)"; else result="XFAIL $name (known issue)"; fi
   elif [ $rc -eq 0 ]; then
     result="PASS  $name"
