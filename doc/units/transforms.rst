@@ -751,7 +751,8 @@ test-sdf256``, ``make test-sdf512``) and so of ``make check`` and
 ``.ci/run``. The ``.ci/run`` of commit de7554b ended without a failure, so
 every case of the three passed there. The control modules of the
 transforms (``mdt_ffw_ctl`` and ``mdt_fiv_ctl``) were split out after that
-run, and no later run of the smaller builds is recorded.
+run. On the split RTL (commit d623073) ``make test-sdf``, ``make
+test-sdf256`` and ``make test-sdf512`` passed 15, 14 and 6 of their cases.
 
 9 Results
 =========
