@@ -137,9 +137,9 @@ Setting                   Value
 ``CORE_UTILIZATION``      35 %
 ``PLACE_DENSITY``         0.55
 ``CORE_MARGIN``           20 um, room for the power ring inside the die
-``CORE_ASPECT_RATIO``     0.5 (height to width) in the RAM stage blocks
-                          ``sdf_ffw_bf9``, ``sdf_ffw_bf10`` and
-                          ``sdf_fiv_bf10``, 1 elsewhere
+``CORE_ASPECT_RATIO``     0.5 (height to width) in the forward RAM stage
+                          blocks ``sdf_ffw_bf9`` and ``sdf_ffw_bf10``, 1
+                          elsewhere
 ``FILL_CELLS``            ``sg13g2_fill_1``, ``sg13g2_fill_2``
 ``SETUP_SLACK_MARGIN``    0.1 ns
 ``HOLD_SLACK_MARGIN``     0.2 ns
@@ -157,8 +157,9 @@ The decap cells are left out of the fill because they break rule M1.b.
 The 64-bit feedback macros of the RAM stages are 784 um wide. At 35 %
 utilization a square core of ``sdf_ffw_bf9`` is 681 um wide, so its first
 run stopped in the floorplan (``IFP-0002``) and that of ``sdf_ffw_bf10``
-in macro placement (``MPL-0006``). These blocks get a core twice as wide
-as it is tall.
+in macro placement (``MPL-0006``). These two blocks get a core twice as
+wide as it is tall. The inverse stage ``sdf_fiv_bf10`` has wider data and a
+larger second macro, so its square core is 911 um wide and fits.
 The repair-buffer limit is raised from the default 20 % of the instances
 because the hold repair of the port paths alone needs more than that in a
 small unit (815 repair buffers of 1,837 cells, nearly all for hold, in the

@@ -102,11 +102,10 @@ export VERILOG_TOP_PARAMS = $(MDT_BLOCK_PARAMS_$(MDT_UNIT))
 endif
 
 # The 64-bit feedback macros are 784 um wide, wider than the square core
-# that 35 % utilization gives a RAM stage, so these cores are twice as wide
-# as they are tall.
+# that 35 % utilization gives the forward RAM stages, so these cores are
+# twice as wide as they are tall.
 MDT_PNR_ASPECT_sdf_ffw_bf9  = 0.5
 MDT_PNR_ASPECT_sdf_ffw_bf10 = 0.5
-MDT_PNR_ASPECT_sdf_fiv_bf10 = 0.5
 ifneq ($(MDT_PNR_ASPECT_$(MDT_UNIT)),)
 export CORE_ASPECT_RATIO = $(MDT_PNR_ASPECT_$(MDT_UNIT))
 endif
