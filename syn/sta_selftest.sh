@@ -7,6 +7,7 @@ out=${1:?usage: sta_selftest.sh OUT_DIR}
 cases=dv/tests/cases/sta
 fail=0
 rm -rf "$out" && mkdir -p "$out"
+out=$(cd "$out" && pwd)
 
 waiver_file() {
   local path=$out/$1.waivers
@@ -26,7 +27,7 @@ run_case() {
   done
   mkdir -p "$dir"
   MDT_UNIT=mdt_top STA_CHECKS=1 STA_NETLIST="${files[*]}" STA_SDC=$PWD/syn/mdt_top.sdc \
-    STA_CORNER=slow STA_OUT=$PWD/$dir STA_MARGIN=3.0 \
+    STA_CORNER=slow STA_OUT=$dir STA_MARGIN=3.0 \
     sta -no_init -no_splash -exit syn/sta.tcl > "$dir/slow.log" 2>&1
   if ! grep -q '^STA slow done' "$dir/slow.log"; then
     tail -5 "$dir/slow.log"
