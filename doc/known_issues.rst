@@ -22,8 +22,9 @@ K3    The latency target is measured from the last accepted timestamp, so
 K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       time, because the full design (839,814 cells, 20.70 mm2 with the SRAM
       macros, commit 590c61c) is far above what the flow routes in a few
-      hours. ``mdt_seq``, ``mdt_sch``, ``mdt_pil`` and the plan engine block
-      of the transforms (``sdf_plan``) meet every layout target (Layout
+      hours. ``mdt_seq``, ``mdt_sch``, ``mdt_pil``, the plan engine block
+      of the transforms (``sdf_plan``) and its two control blocks
+      (``sdf_ffw_ctl``, ``sdf_fiv_ctl``) meet every layout target (Layout
       document, section 6), but the RTL of ``mdt_sch`` (template data one
       cycle later) and of ``mdt_pil`` (job slot table) has changed since
       their runs. ``mdt_wr`` missed in its first two runs, which stopped in
@@ -38,9 +39,9 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       ns after global routing on a path through hold buffers and was ended
       in detailed routing. Runs of ``mdt_tdc`` and ``mdt_fir`` reached
       detailed routing and were ended there. ``mdt_xsp``, ``mdt_hst``,
-      ``mdt_pk`` and eleven of the twelve transform blocks (Layout
+      ``mdt_pk`` and nine of the twelve transform blocks (Layout
       document, section 5.1) have not been laid out. The peak unit has no
-      size parameter. The wires between the transform blocks are in no
+      size-dependent logic. The wires between the transform blocks are in no
       run. The block runs time every port against the unit budgets of 5
       ns, which is pessimistic for the flop-to-flop paths that cross the
       blocks inside a transform.

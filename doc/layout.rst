@@ -415,8 +415,8 @@ position of slot 4 in ``mdt_ffw`` and the down position of slot 4 in
 port-to-port paths, as are the paths of a control block from an input to
 an output port.
 
-The plan engine is the first block laid out, and it meets every target
-(section 6). The other eleven blocks have not been laid out.
+The plan engine and the two control blocks meet every target (section
+6). The other nine blocks have not been laid out.
 
 6 Results
 =========
@@ -424,20 +424,23 @@ The plan engine is the first block laid out, and it meets every target
 The following table gives the figures of each finished run, measured by
 ``make pnr`` and then ``make pnr-report``, on the RTL of commit bfeea76
 (``mdt_seq``, ``mdt_sch``), of commit f1eb69d (``mdt_pil``, with the
-routing-layer setting of section 4) and of commit 915bd48 (``sdf_plan``,
-the plan engine block of section 5.1).
+routing-layer setting of section 4), of commit 915bd48 (``sdf_plan``,
+the plan engine block of section 5.1) and of commit 4565536 (the control
+blocks ``sdf_ffw_ctl`` and ``sdf_fiv_ctl``).
 Cells and area are those of the finished layout, with clock and repair
 buffers. Slack is in ns.
 
-======== ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
-Unit     Cells  Macros Area    Util  Setup Setup Hold  Hold  Unrouted DRC Result
-                       (um2)   (%)   slow  fast  slow  fast
-======== ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
-mdt_seq   1,837      0  31,286  55.5 1.701 5.018 0.746 0.168        0   0 met
-mdt_sch  19,060      0 292,813  52.0 0.224 1.421 0.794 0.172        0   0 met
-mdt_pil  36,640      0 546,352  44.0 0.284 4.475 0.593 0.088        0   0 met
-sdf_plan 12,788      0 186,901  44.6 0.440 4.531 0.700 0.138        0   0 met
-======== ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
+============ ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
+Unit         Cells  Macros Area    Util  Setup Setup Hold  Hold  Unrouted DRC Result
+                           (um2)   (%)   slow  fast  slow  fast
+============ ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
+mdt_seq       1,837      0  31,286  55.5 1.701 5.018 0.746 0.168        0   0 met
+mdt_sch      19,060      0 292,813  52.0 0.224 1.421 0.794 0.172        0   0 met
+mdt_pil      36,640      0 546,352  44.0 0.284 4.475 0.593 0.088        0   0 met
+sdf_plan     12,788      0 186,901  44.6 0.440 4.531 0.700 0.138        0   0 met
+sdf_ffw_ctl   3,373      0  52,654  52.5 0.170 1.393 0.662 0.135        0   0 met
+sdf_fiv_ctl     895      0  16,484  66.7 0.386 1.473 0.741 0.161        0   0 met
+============ ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
 in detailed routing, which started from 16,013 violations (25,995 for the
@@ -456,6 +459,12 @@ block). In ``mdt_ffw`` that input is a field of the snapshot behind one
 multiplexer, so the path has far more than the 5.0 ns budget gives it
 (section 5.1). The worst path between flip-flops has 2.59 ns
 (``lim_q`` to ``rem_q``, slow corner, ``6_finish.rpt``).
+
+The control blocks took 13 minutes (``sdf_fiv_ctl``) and 33 minutes
+(``sdf_ffw_ctl``) with two threads. Of their cells, 208 and 173 are hold
+buffers on port paths. Their figures were printed by ``make pnr-report``
+at the end of each run. The run folders were lost with a restart of the
+machine, so their reports cannot be read again.
 
 The worst setup path of ``mdt_seq`` runs from the input ``sch_acq_snap``
 to ``seq_wait`` (1.70 ns at the slow corner). Of its 1,837 cells, 815 are
