@@ -118,7 +118,7 @@ module mdt_sch_feed (
   wire feed_data_end = (feed_state == ST_DATA) && hst_rd_valid && hst_rd_last;
   wire feed_start = (feed_state == ST_START) || (feed_data_end && feed_more);
 
-  wire [MDT_CHAN_W:0] feed_count_index = {feed_buf, feed_lowest};
+  wire [MDT_CHAN_W:0] feed_count_index = feed_buf * NC + feed_lowest;
   wire [MDT_CNT_W-1:0] feed_early_sel = tdc_early[feed_count_index*MDT_CNT_W+:MDT_CNT_W];
   wire [MDT_ACC_W-1:0] feed_accepted_sel = tdc_accepted[feed_count_index*MDT_ACC_W+:MDT_ACC_W];
 
@@ -256,5 +256,15 @@ module mdt_sch_feed (
       endcase
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Supported channel counts
+  // --------------------------------------------------------------------------
+  // The channel field and the count index hold at most 2^MDT_CHAN_W channels
+  generate
+    if ((NC < 1) || (NC > (1 << MDT_CHAN_W))) begin : g_channels_unsupported
+      mdt_sch_channel_count_not_supported u_missing ();
+    end
+  endgenerate
 
 endmodule
