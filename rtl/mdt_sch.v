@@ -929,4 +929,15 @@ module mdt_sch (
   assign sch_running = sch_run_r;
   assign sch_busy = sch_busy_r;
 
+  // ==========================================================================
+  // Supported lane counts
+  // ==========================================================================
+  // The deal takes ranks modulo 2^LANE_W and divides the channel count by a
+  // shift, so only a power of two from 2 up is a valid lane count
+  generate
+    if ((1 << LANE_W) != NL) begin : g_lanes_unsupported
+      mdt_sch_lane_count_not_supported u_missing ();
+    end
+  endgenerate
+
 endmodule
