@@ -92,7 +92,8 @@ def main():
         ]
     lines += [
         "    end else begin : g_none",
-        "      always @(*) {rom_cos, rom_sin} = {17'd0, 17'd0};",
+        "      // No table of this width is generated, so elaboration stops on the missing module",
+        "      mdt_twiddle_width_not_generated u_missing ();",
         "    end",
         "  endgenerate",
         "",
