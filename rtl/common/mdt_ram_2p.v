@@ -54,16 +54,24 @@ module mdt_ram_2p (
   localparam MACRO_MAX_W = 32;
   localparam CHUNKS = (WIDTH + MACRO_MAX_W - 1) / MACRO_MAX_W;
 
+  localparam BITS = DEPTH * WIDTH;
+  localparam FLOP_LIMIT = 4096;
+  localparam NEEDS_MACRO = (BITS > FLOP_LIMIT) ? 1 : 0;
+
 `ifdef MDT_RAM_MODEL
   localparam USE_MACRO = 0;
 `else
-  localparam BITS = DEPTH * WIDTH;
-  localparam FLOP_LIMIT = 4096;
-  localparam USE_MACRO = (BITS > FLOP_LIMIT) ? 1 : 0;
+  localparam USE_MACRO = NEEDS_MACRO;
 `endif
 
   genvar chunk;
   generate
+    // A shape deeper than the largest macro stops elaboration in both builds,
+    // because the macro build would otherwise drop the top address bits
+    if (NEEDS_MACRO && (DEPTH > MACRO_DEPTH)) begin : g_too_deep
+      mdt_ram_shape_not_available u_missing ();
+    end
+
     if (USE_MACRO) begin : g_macro
       wire [MACRO_AW-1:0] macro_wr_addr;
 
