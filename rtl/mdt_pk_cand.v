@@ -247,14 +247,14 @@ module mdt_pk_cand (
   wire [FLAGS_W-1:0] pk_flags_2 = thr_flags[pk_bank_s2*FLAGS_W+:FLAGS_W];
 
   wire [LAG_W+1:0] pk_lag_ext_2 = {2'b00, pk_lag_s2};
-  wire [LAG_W+1:0] pk_coded_top_2 = pk_n_2 - {{(LAG_W - WIN_W + 2) {1'b0}}, pk_len_2};
+  wire [LAG_W+1:0] pk_coded_end_2 = pk_lag_ext_2 + {{(LAG_W - WIN_W + 2) {1'b0}}, pk_len_2};
   wire [LAG_W+1:0] pk_pulse_top_2 = pk_n_2 - MDT_TAPS;
   wire [LAG_W+1:0] pk_window_end_2 = pk_lag_ext_2 + {{(LAG_W - WIN_W + 2) {1'b0}}, pk_win_2};
 
   wire pk_above_2 = pk_c_s2 > pk_thr_2;
   wire pk_left_ok_2 = !pk_left_s2 || (pk_c_s2 >= pk_a_s2);
   wire pk_right_ok_2 = !pk_right_s2 || (pk_c_s2 > pk_b_s2);
-  wire pk_lag_ok_2 = !pk_coded_2 || (pk_lag_ext_2 <= pk_coded_top_2);
+  wire pk_lag_ok_2 = !pk_coded_2 || (pk_coded_end_2 <= pk_n_2);
   wire pk_dead_ok_2 = !pk_flags_2[FLAG_DEAD] || (pk_window_end_2 < {2'b00, pk_dead_bin_2});
   wire pk_skip_2 = pk_notpl_2 || pk_flags_2[FLAG_NOBG];
   wire pk_edge_2 = !pk_left_s2 || !pk_right_s2 || (!pk_coded_2 && (pk_lag_ext_2 > pk_pulse_top_2));
