@@ -154,3 +154,19 @@ that are not failures of a stated target.
   buffer stays PROC until its last record has been counted. This was read
   in the RTL of ``mdt_sch`` and ``mdt_wr``; no proof or top-level case
   checks it.
+- A channel summary that reaches ``mdt_pk`` only after its channel has
+  released its threshold bank leaves the bank marked ready. Every later
+  channel on that bank reads another channel's thresholds and channel
+  terms, and once a summary queue overflows the channels of both banks do,
+  until reset (Peak Detection Datasheet, section 7). Only the bound
+  checker reports it, and no status bit shows it. The lane sends every
+  summary at least 192 cycles ahead of its channel's first sample, against
+  the 120 cycles the unit needs.
+- A job start that reaches the plan engine of a transform while the engine
+  is busy is dropped without a flag. The job then uses the forward mask,
+  late and rest entries that its tag held eight jobs earlier and gives no
+  gain pulse, which shifts every later gain in ``mdt_pk`` by one job. The
+  longest engine run is 186 cycles, with every operand at the full width
+  of its port, and ``mdt_sch`` issues no job shorter than 256 samples.
+  Only the simulation checks ``a_start_idle`` and ``a_bounded`` of the
+  transform checker guard it.

@@ -541,6 +541,21 @@ that differs from a plain reading of the detection rules.
 * A sample equal to the threshold is not above it, so with zero background
   a maximum of exactly CFG_PK_MIN photons on the largest coefficient is not
   reported.
-* The unit does not stall the stream. A summary that arrives later than
-  section 4 allows leaves the channel with the previous bank's thresholds,
-  and the bound checker reports it.
+* The unit does not stall the stream and never realigns its threshold
+  banks. The candidate stage takes the two banks in turn, one a channel,
+  while the engine fills them in the order the summaries arrive. A summary
+  that arrives later than section 4 allows, but whose table is complete
+  before the channel's end, can leave that channel with some of the
+  thresholds and channel terms of the bank's previous channel.
+* A summary whose table is complete only after its channel has released the
+  bank leaves that bank marked ready. Every later channel on the bank then
+  reads the table, mean, floor, gain and flags of the bank's previous
+  channel, the engine waits for the bank, and the summaries and weight sets
+  back up. When a 2-entry queue overflows, a summary or weight set is lost,
+  and from then on the channels of both banks are computed from other
+  channels' summaries. Only a reset recovers. The records keep the channel
+  numbers of their samples, and a channel can give a different number of
+  records than its own summary would. The queue overflows and a bank that
+  is not ready at a channel's first sample are reported by the bound
+  checker only. The lane keeps the timing of section 4, so it reaches
+  neither case.
