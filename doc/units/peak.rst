@@ -460,6 +460,8 @@ coded_lag         CODED maxima at N - L and above, L = 0
 coded_plateau     CODED plateaus ending at N - L and above it, a larger
                   plateau above N - L inside SEP of a smaller maximum, which
                   is kept, and L = N with a maximum at lag 0 and without one
+long_len          CODED with L above N (no lag is legal) and with k + L at N
+                  and one above it
 dead              dead window k + W >= first_dead
 nobg, notpl       no-echo records with CLAMP and NOBG, or NOTPL
 notpl_asat        NOTPL channels with ``asat`` on every sample, the first, the

@@ -18,6 +18,11 @@ job queue, template reader, frame completion) and one ``mdt_sch_feed`` per
 lane, which turns the queued jobs of its lane into histogram readouts and
 lane samples. The admission product uses one ``mdt_mul2``.
 
+The channels are dealt to the lanes by rank, so ``NUM_LANES`` must be a
+power of two from 2 up, and ``NUM_CHANNELS`` must be 1 to 16, the range
+of the channel field. Any other value stops elaboration on a missing
+module.
+
 2 Buffer ownership
 ==================
 

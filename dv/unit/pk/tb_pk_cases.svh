@@ -1083,8 +1083,60 @@ task automatic case_exponents();
   run_and_check();
 endtask
 
+// CODED lag limit, L above N and k + L near N
+task automatic case_long_len();
+  pk_snap_t snap;
+  pk_job job;
+  int none[$];
+  snap = snap_default(0);
+  snap.coded = 1;
+  snap.sfwd = 'h0F;
+  snap.xshift = 8;
+  snap.sinv = 0;
+  new_frame(snap);
+  job = job_default(3);
+  job.len = 300;
+  add_triangle(job, 100.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(0, none);
+  job = job_default(4);
+  job.len = 511;
+  add_triangle(job, 10.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(1, none);
+  job = job_default(5);
+  job.len = 257;
+  add_triangle(job, 3.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(2, none);
+  snap = snap_default(1);
+  snap.coded = 1;
+  snap.sfwd = 'h0F;
+  snap.xshift = 8;
+  snap.sinv = 0;
+  new_frame(snap);
+  job = job_default(6);
+  job.len = 300;
+  add_triangle(job, 150.0, 5000.0, 3.0);
+  add_triangle(job, 240.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(3, '{150});
+  job = job_default(7);
+  job.len = 300;
+  add_triangle(job, 212.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(4, '{212});
+  job = job_default(8);
+  job.len = 300;
+  add_triangle(job, 213.0, 5000.0, 3.0);
+  add_job(job);
+  expect_lags(5, none);
+  run_and_check();
+endtask
+
 task automatic run_case(string name);
   case (name)
+    "long_len": case_long_len();
     "single": case_single();
     "double": case_double();
     "tie": case_tie();

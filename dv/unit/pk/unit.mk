@@ -15,7 +15,7 @@ pk_arith_TOP   := tb_pk_arith
 pk_arith_SRCS  := $(COMMON_RTL) rtl/mdt_sqrt.v dv/unit/pk/tb_pk_arith.sv
 
 TESTS += pk_arith.div
-TESTS += pk.single pk.double pk.tie pk.many pk.edges pk.coded_lag pk.coded_plateau \
+TESTS += pk.single pk.double pk.tie pk.many pk.edges pk.coded_lag pk.long_len pk.coded_plateau \
          pk.dead pk.nobg pk.notpl pk.notpl_asat pk.flags pk.snr pk.formula \
          pk.random_256 pk.random_512 pk.random_1024 pk.random_2048 pk.random_gaps \
          pk.random_mixed pk.b2b_256 pk.b2b_fir_early pk.reset_mid pk.float \
