@@ -213,7 +213,6 @@ module mdt_reg (
   reg [SEL_W-1:0] reg_sel_s1;
   reg [31:0] reg_wval_s1;
   reg [3:0] reg_coef_idx_s1;
-  reg reg_tpl_data_en_s1;
   reg reg_tpl_strb_ok_s1;
   reg reg_load_setup_s1;
   reg reg_legal;
@@ -270,7 +269,8 @@ module mdt_reg (
     reg_tpl_busy,
     reg_tpl_valid_bit,
     hst_sweep_busy,
-    sch_running
+    // RUNNING as the scheduler holds it after the next edge, seen right after RUN or STOP
+    (sch_running && !reg_stop) || (reg_run && !hst_sweep_busy)
   };
 
   reg [31:0] dec_rdata;
@@ -406,9 +406,11 @@ module mdt_reg (
           dec_sel[SEL_RING_SIZE] = 1'b1;
           dec_rdata = {{(32 - MDT_RING_W) {1'b0}}, reg_size};
         end
+        // mdt_wr clears the head at the edge after reg_ring_cfg_wr, so a
+        // read in the pulse cycle returns the cleared value itself
         MDT_ADDR_RING_HEAD: begin
           dec_read_only = 1'b1;
-          dec_rdata = {{(32 - MDT_RING_W) {1'b0}}, wr_ring_head};
+          if (!reg_ring_cfg_wr) dec_rdata = {{(32 - MDT_RING_W) {1'b0}}, wr_ring_head};
         end
         MDT_ADDR_RING_TAIL: begin
           dec_sel[SEL_RING_TAIL] = 1'b1;
@@ -432,6 +434,11 @@ module mdt_reg (
       dec_wval = reg_wmasked;
   end
 
+  // A write with PSTRB = 0 is captured as no write, so it changes nothing
+  // and fails neither the legality nor the busy checks. Read-only and
+  // undefined offsets still answer PSLVERR.
+  wire reg_write_any = pwrite && (pstrb != 4'b0000);
+
   // Setup-phase capture
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,17 +448,15 @@ module mdt_reg (
       reg_sel_s1 <= {SEL_W{1'b0}};
       reg_wval_s1 <= 32'd0;
       reg_coef_idx_s1 <= 4'd0;
-      reg_tpl_data_en_s1 <= 1'b0;
       reg_tpl_strb_ok_s1 <= 1'b0;
     end else if (reg_capture) begin
       reg_rdata_s1 <= pwrite ? 32'd0 : dec_rdata;
-      reg_write_s1 <= pwrite;
+      reg_write_s1 <= reg_write_any;
       reg_err_s1 <= !dec_defined || (pwrite && dec_read_only);
-      reg_sel_s1 <= pwrite ? dec_sel : {SEL_W{1'b0}};
+      reg_sel_s1 <= reg_write_any ? dec_sel : {SEL_W{1'b0}};
       reg_wval_s1 <= dec_wval;
       reg_coef_idx_s1 <= reg_word;
-      reg_tpl_data_en_s1 <= (pstrb[1:0] == 2'b11);
-      reg_tpl_strb_ok_s1 <= (pstrb[1:0] == 2'b11) || (pstrb == 4'b0000);
+      reg_tpl_strb_ok_s1 <= (pstrb[1:0] == 2'b11);
     end
   end
 
@@ -467,6 +472,7 @@ module mdt_reg (
     if (reg_sel_s1[SEL_IRQ_STATUS]) begin
       reg_legal = (reg_wval_s1[31:MDT_IRQ_W] == {(32 - MDT_IRQ_W) {1'b0}});
     end
+    // A sample may be zero- or sign-extended and needs both low bytes
     if (reg_sel_s1[SEL_TPL_DATA]) begin
       reg_legal = ((reg_wval_s1[31:MDT_TPL_W] == {(32 - MDT_TPL_W) {1'b0}})
           || (reg_wval_s1[31:MDT_TPL_W-1] == {(33 - MDT_TPL_W) {1'b1}}))
@@ -682,8 +688,7 @@ module mdt_reg (
   // Both buffers share one two-port RAM and the pointer bit picks the
   // committed half. TPL_DATA writes only the staging half and every read
   // goes to the committed half, so the two ports never meet on one word.
-  // A TPL_DATA write with PSTRB = 0 is legal and stores nothing.
-  wire reg_tpl_wr = reg_wr[SEL_TPL_DATA] && reg_tpl_data_en_s1;
+  wire reg_tpl_wr = reg_wr[SEL_TPL_DATA];
 
   reg [SCAN_CNT_W-1:0] reg_scan_count;
   wire reg_scan_rd = reg_scan_busy && (reg_scan_count != SCAN_END);

@@ -55,6 +55,17 @@ A write takes effect at the clock edge that ends its access phase. Command
 pulses (``reg_run``, ``reg_stop``, ``reg_clr_stat``, ``reg_tpl_load``) and
 ``reg_ring_cfg_wr`` are high for one cycle after that edge.
 
+Two read values belong to units that act on these pulses one edge later, so
+a read whose setup phase is the pulse cycle would still see the old state.
+The read multiplexer therefore gives the state those units take at the end
+of the pulse cycle. RING_HEAD reads 0 while ``reg_ring_cfg_wr`` is high,
+because ``mdt_wr`` clears the head at the next edge. STATUS.RUNNING reads
+``(sch_running && !reg_stop) || (reg_run && !hst_sweep_busy)``, which is
+the value ``sch_running`` takes at the next edge. A read directly after an
+accepted RUN therefore returns RUNNING = 1, one directly after STOP returns
+0, and a RUN written during the sweep leaves RUNNING low until the sweep
+ends.
+
 2.2 Access rules
 ----------------
 
@@ -73,15 +84,21 @@ WO (TPL_DATA)  0                        sample written when PSTRB[1:0] = 11
 ============== ======================== =====================================
 
 An offset with PADDR[1:0] nonzero is undefined. A PSTRB of 0 on a writable
-register changes nothing and completes without error. Undefined offsets and
-read-only registers answer PSLVERR whatever PSTRB holds.
+register changes nothing and completes without error, whatever the busy
+flags hold. Such a write is captured in the setup phase as no write, so a
+RING_BASE or RING_SIZE write with PSTRB = 0 neither pulses
+``reg_ring_cfg_wr`` nor gets PSLVERR while the block is running or busy.
+Undefined offsets and read-only registers answer PSLVERR whatever PSTRB
+holds.
 
 The legality check applies to the 32-bit value the register would take.
 Bits above a field must be zero, and a FIR coefficient must lie in -2,048 to
-2,047 (bits 31:11 all equal). TPL_DATA must have bits 31:16 zero, and a
-write that enables only one of its two low bytes is illegal. CMD must have
-bits 31:4 zero, RUN and STOP together are illegal, and LOAD_TPL while
-``sch_tpl_job`` is high or the template scan runs is refused. An illegal
+2,047 (bits 31:11 all equal). TPL_DATA must have bits 31:16 zero or bits
+31:15 all ones, which is the sign extension of a negative sample, and a
+TPL_DATA write with any byte enabled must enable both low bytes
+(PSTRB[1:0] = 11). CMD must have bits 31:4 zero, RUN and STOP together are
+illegal, and LOAD_TPL while ``sch_tpl_job`` is high or the template scan
+runs is refused. An illegal
 write changes nothing, including any other command bits of the same CMD
 write.
 
@@ -286,7 +303,9 @@ burst, wrapping at RING_SIZE. A response other than OKAY pulses
 pulses ``wr_frame_done``, one cycle after the handshake. BREADY is a flop
 that reset clears and is high otherwise. A response that arrives with no
 burst outstanding belongs to a burst abandoned by a reset and is accepted
-and ignored.
+and ignored. Every burst has ID 0, so a response to an abandoned burst that
+arrives once a new burst is queued is taken as the new burst's response
+(Interface Specification, section 3).
 
 Every dropped record pulses ``wr_rec_drop`` once. Up to 4 records can be
 dropped in one cycle (both lane queues, the frame hold and the FIFO head),
@@ -341,6 +360,19 @@ ring            RING_BASE and RING_SIZE refused while running or busy,
                 refused when ``sch_busy`` rises in the access cycle or
                 ``wr_busy`` falls there, taken when ``wr_busy`` rises there,
                 tail reset, limits
+strb_zero       RING_BASE and RING_SIZE with PSTRB = 0 while idle, running
+                and busy: no PSLVERR, no ``reg_ring_cfg_wr``, RING_HEAD and
+                RING_TAIL read unchanged directly after; every writable
+                register with PSTRB = 0 while every busy flag and a template
+                job are high changes nothing; RO and undefined offsets still
+                refused
+tpl_sign        TPL_DATA zero-extended, sign-extended and illegal values
+                and byte strobes against fixed outcomes, TPL_INDEX after
+                each, stored samples read back after LOAD_TPL
+back_to_back    reads directly after a write: RING_HEAD after accepted and
+                refused RING_BASE and RING_SIZE writes, STATUS.RUNNING after
+                RUN, RUN while running, STOP, RUN during the sweep and STOP
+                before its end, a ring write directly after RUN refused
 bins_max        every CFG_BINS size up to ``MAX_BINS`` taken and read back,
                 every larger size refused (whole word and through PSTRB)
                 with no change, reset value (also in the 512-bin bench
@@ -360,9 +392,12 @@ The register bench is also built for a block of 512 bins (bench
 resets to 512. It runs six of the cases above: reset_values, bins_max,
 legal, pstrb, limits and random. Both builds are part of ``make test``
 (``make test-reg``, ``make test-reg512``) and so of ``make check`` and
-``.ci/run``. The ``.ci/run`` of commit de7554b, whose register block and
-bench are those of the present tree, ended without a failure, so every
-case of both passed there.
+``.ci/run``.
+
+The model gives STATUS.RUNNING and RING_HEAD in the cycle after an
+accepted RUN, STOP or ring write as section 2.1 states. In the back_to_back
+case the bench also stands in for the run control of ``mdt_sch`` and the
+head clear of ``mdt_wr``.
 
 The model predicts ``reg_tpl_scan`` before every clock edge, the scan
 length of 258 cycles and the refusal of LOAD_TPL during it. Whenever the

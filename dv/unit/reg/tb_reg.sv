@@ -189,9 +189,18 @@ module tb_reg #(
   // Pulses the APB task arms for the access cycle of an accepted write
   logic [5:0] m_irq_clr_now = '0;
   logic m_stat_clr_now = 1'b0;
+  logic m_run_now = 1'b0;
+  logic m_stop_now = 1'b0;
+  logic m_ring_now = 1'b0;
   logic [31:0] m_stat_preset[STAT_NUM];
   logic [STAT_NUM-1:0] m_stat_preset_en = '0;
   int unsigned last_pulse_cycle = 0;
+
+  // The same commands in the cycle after their access phase, before the
+  // scheduler and the writer have acted on them
+  logic m_run_after = 1'b0;
+  logic m_stop_after = 1'b0;
+  logic m_ring_after = 1'b0;
 
   int n_run = 0, n_stop = 0, n_clr = 0, n_load = 0, n_ring_cfg = 0;
 
@@ -258,8 +267,19 @@ module tb_reg #(
       sch_tpl_job || (m_scan_left != 0),
       m_tpl_valid,
       hst_sweep_busy,
-      sch_running
+      m_running()
     };
+  endfunction
+
+  // RUNNING is high from the accepted RUN to the STOP, and a RUN taken
+  // during the sweep waits for its end
+  function automatic logic m_running();
+    return (sch_running && !m_stop_after) || (m_run_after && !hst_sweep_busy);
+  endfunction
+
+  // An accepted RING_BASE or RING_SIZE write sets RING_HEAD to 0
+  function automatic logic [15:0] m_ring_head();
+    return m_ring_after ? 16'd0 : wr_ring_head;
   endfunction
 
   function automatic logic [31:0] m_read(input logic [11:0] a);
@@ -274,7 +294,7 @@ module tb_reg #(
     endcase
     if (a == MDT_ADDR_ID) return MDT_ID_VALUE;
     if (a == MDT_ADDR_STATUS) return m_status();
-    if (a == MDT_ADDR_RING_HEAD) return {16'd0, wr_ring_head};
+    if (a == MDT_ADDR_RING_HEAD) return {16'd0, m_ring_head()};
     if (a >= MDT_ADDR_STAT_DROP && a <= MDT_ADDR_STAT_TMO) return m_stat[(a-MDT_ADDR_STAT_DROP)/4];
     c = (a - MDT_ADDR_CH_RATE) / 4;
     if (a < MDT_ADDR_CH_OOG) return tdc_rate[c*MDT_RATE_W+:32];
@@ -387,6 +407,18 @@ module tb_reg #(
     else m_wr_busy_prev <= wr_busy;
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_run_after  <= 1'b0;
+      m_stop_after <= 1'b0;
+      m_ring_after <= 1'b0;
+    end else begin
+      m_run_after  <= m_run_now;
+      m_stop_after <= m_stop_now;
+      m_ring_after <= m_ring_now;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       n_run <= n_run + int'(reg_run);
@@ -437,6 +469,9 @@ module tb_reg #(
     logic [31:0] v;
     kind_t k = m_kind(a);
     err = 1'b0;
+    // A write with PSTRB = 0 to a writable register changes nothing and
+    // completes without error, whatever the busy flags hold
+    if (s == 4'b0000 && k != K_UNDEF && k != K_RO) return;
     case (k)
       K_UNDEF, K_RO: err = 1'b1;
       K_W1C: begin
@@ -450,6 +485,8 @@ module tb_reg #(
           err = v[31:4] != 0 || (v[MDT_CMD_RUN] && v[MDT_CMD_STOP])
               || (v[MDT_CMD_LOAD_TPL] && (sch_tpl_job || m_scan_left != 0));
           if (!err && v[MDT_CMD_CLR_STAT]) m_stat_clr_now = 1'b1;
+          if (!err && v[MDT_CMD_RUN] && !sch_running) m_run_now = 1'b1;
+          if (!err && v[MDT_CMD_STOP]) m_stop_now = 1'b1;
           if (!err && v[MDT_CMD_LOAD_TPL]) begin
             m_tpl_commit ^= 1;
             m_tpl_valid = 1'b1;
@@ -458,9 +495,9 @@ module tb_reg #(
             tpl_stats(m_tpl_commit, m_tmax_next, m_tsum_next, m_stats_known_next);
           end
         end else begin
-          err = !(v[31:16] == 16'h0000 || (v[31:16] == 16'hFFFF && v[15]))
-              || !(s[1:0] == 2'b11 || s == 4'b0000);
-          if (!err && s != 0) begin
+          // A sample is zero- or sign-extended and fills both low bytes
+          err = !(v[31:16] == 16'h0000 || (v[31:16] == 16'hFFFF && v[15])) || s[1:0] != 2'b11;
+          if (!err) begin
             m_tpl_buf[m_tpl_commit^1][m_tpl_index] = v[15:0];
             m_tpl_written[m_tpl_commit^1][m_tpl_index] = 1'b1;
             m_tpl_index++;
@@ -478,7 +515,10 @@ module tb_reg #(
           else if (a >= MDT_ADDR_FIR_COEF && a < MDT_ADDR_FIR_COEF + 12'h040)
             m_rw[a] = {{20{v[11]}}, v[11:0]};
           else m_rw[a] = v;
-          if (a == MDT_ADDR_RING_BASE || a == MDT_ADDR_RING_SIZE) m_rw[MDT_ADDR_RING_TAIL] = 0;
+          if (a == MDT_ADDR_RING_BASE || a == MDT_ADDR_RING_SIZE) begin
+            m_rw[MDT_ADDR_RING_TAIL] = 0;
+            m_ring_now = 1'b1;
+          end
         end
       end
       default: ;
@@ -551,6 +591,9 @@ module tb_reg #(
     m_irq_clr_now = '0;
     m_stat_clr_now = 1'b0;
     m_load_now = 1'b0;
+    m_run_now = 1'b0;
+    m_stop_now = 1'b0;
+    m_ring_now = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     if (check) begin
@@ -1296,12 +1339,244 @@ module tb_reg #(
   endtask
 
   // Ring write whose PSLVERR is given by the case, not by the model
-  task automatic ring_write_expect(input logic [11:0] a, input logic [31:0] v, input bit refused);
+  task automatic ring_write_expect(input logic [11:0] a, input logic [31:0] v, input bit refused,
+                                   input logic [3:0] s = 4'hF);
     logic [31:0] d;
     bit e;
-    apb(1'b1, a, v, 4'hF, d, e);
+    apb(1'b1, a, v, s, d, e);
     if (e !== refused)
-      fail($sformatf("ring write 0x%03h: PSLVERR %b, expected %b", a, e, refused));
+      fail($sformatf("ring write 0x%03h strb %b: PSLVERR %b, expected %b", a, s, e, refused));
+  endtask
+
+  // Read whose value is given by the case, not by the model
+  task automatic rd_expect(input logic [11:0] a, input logic [31:0] mask, input logic [31:0] v,
+                           input string what);
+    logic [31:0] d;
+    rd(a, d);
+    if ((d & mask) !== v)
+      fail($sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, a, d, v,
+                     mask));
+  endtask
+
+  // A write with PSTRB = 0 changes nothing and completes without error,
+  // idle or busy. RING_BASE and RING_SIZE are followed directly by reads
+  // of RING_HEAD and RING_TAIL.
+  task automatic t_strb_zero();
+    logic [11:0] ring_addr[2] = '{MDT_ADDR_RING_BASE, MDT_ADDR_RING_SIZE};
+    logic [31:0] held[int];
+    logic [31:0] d;
+    bit e;
+    int cfg, runs, stops, clears, loads;
+    wr(MDT_ADDR_RING_BASE, 32'h3000_0040);
+    wr(MDT_ADDR_RING_SIZE, 32'd300);
+    wr(MDT_ADDR_RING_TAIL, 32'd5);
+    @(negedge clk);
+    wr_ring_head = 16'd6;
+    cfg = n_ring_cfg;
+    for (int busy = 0; busy < 4; busy++) begin
+      @(negedge clk);
+      sch_running = (busy == 1);
+      sch_busy = (busy == 2);
+      wr_busy = (busy == 3);
+      foreach (ring_addr[i]) begin
+        ring_write_expect(ring_addr[i], 32'hFFFF_FFF0, 1'b0, 4'b0000);
+        rd_expect(MDT_ADDR_RING_HEAD, 32'hFFFF_FFFF, 32'd6, "head after a ring write with no strobes");
+        rd_expect(MDT_ADDR_RING_TAIL, 32'hFFFF_FFFF, 32'd5, "tail after a ring write with no strobes");
+        rd_expect(MDT_ADDR_RING_BASE, 32'hFFFF_FFFF, 32'h3000_0040, "RING_BASE");
+        rd_expect(MDT_ADDR_RING_SIZE, 32'hFFFF_FFFF, 32'd300, "RING_SIZE");
+        // The same write with its strobes is refused while busy
+        if (busy != 0) ring_write_expect(ring_addr[i], 32'h0000_0080, 1'b1);
+      end
+      idle(2);
+      if (n_ring_cfg != cfg) fail("reg_ring_cfg_wr pulsed by a ring write with no strobes");
+      check_cfg();
+    end
+    // Every writable register, with every busy flag and a template job up
+    for (int a = 0; a < 12'h280; a += 4)
+    if (m_kind(12'(a)) == K_RW) begin
+      rd(12'(a), d);
+      held[a] = d;
+    end
+    @(negedge clk);
+    {sch_running, sch_busy, wr_busy, sch_tpl_job} = '1;
+    runs = n_run;
+    stops = n_stop;
+    clears = n_clr;
+    loads = n_load;
+    for (int a = 0; a < 12'h280; a += 4) begin
+      kind_t k = m_kind(12'(a));
+      if (k == K_RW || k == K_WO || k == K_W1C) begin
+        apb(1'b1, 12'(a), 32'hFFFF_FFFF, 4'b0000, d, e);
+        if (e) fail($sformatf("write 0x%03h with no strobes: PSLVERR", a));
+      end
+    end
+    idle(2);
+    foreach (held[a]) begin
+      rd(12'(a), d);
+      if (d !== held[a])
+        fail($sformatf("0x%03h changed from 0x%08h to 0x%08h by a write with no strobes", a,
+                       held[a], d));
+    end
+    if (n_run != runs || n_stop != stops || n_clr != clears || n_load != loads || n_ring_cfg != cfg)
+      fail("command pulse from a write with no strobes");
+    @(negedge clk);
+    {sch_running, sch_busy, wr_busy, sch_tpl_job} = '0;
+    // Read-only and undefined offsets still answer PSLVERR
+    apb(1'b1, MDT_ADDR_RING_HEAD, 32'd0, 4'b0000, d, e);
+    if (!e) fail("RING_HEAD write with no strobes not refused");
+    apb(1'b1, 12'h118, 32'd0, 4'b0000, d, e);
+    if (!e) fail("write with no strobes to an undefined offset not refused");
+    check_all();
+    check_cfg();
+  endtask
+
+  // TPL_DATA takes a signed sample zero- or sign-extended to 32 bits, with
+  // PSTRB[1:0] = 11
+  typedef struct {
+    logic [31:0] value;
+    logic [3:0] strb;
+    bit legal;
+  } tpl_try_t;
+
+  task automatic t_tpl_sign();
+    tpl_try_t tries[$] = '{
+        '{32'h0000_0000, 4'hF, 1'b1},
+        '{32'h0000_7FFF, 4'hF, 1'b1},
+        '{32'h0000_8000, 4'hF, 1'b1},
+        '{32'h0000_FFFF, 4'hF, 1'b1},
+        '{32'hFFFF_8000, 4'hF, 1'b1},
+        '{32'hFFFF_FFFF, 4'hF, 1'b1},
+        '{32'hFFFF_C001, 4'hF, 1'b1},
+        '{32'hFFFF_9ABC, 4'hF, 1'b1},
+        '{32'hFFFF_0000, 4'hF, 1'b0},
+        '{32'hFFFF_7FFF, 4'hF, 1'b0},
+        '{32'h0001_8000, 4'hF, 1'b0},
+        '{32'h0001_0000, 4'hF, 1'b0},
+        '{32'h8000_0000, 4'hF, 1'b0},
+        '{32'h7FFF_8000, 4'hF, 1'b0},
+        '{32'hFFFE_8000, 4'hF, 1'b0},
+        '{32'hFFFF_8000, 4'b0011, 1'b1},
+        '{32'hFFFF_1234, 4'b0011, 1'b1},
+        '{32'hFFFF_8000, 4'b0111, 1'b0},
+        '{32'hFFFF_8000, 4'b1011, 1'b0},
+        '{32'h0000_1234, 4'b0001, 1'b0},
+        '{32'h0000_1234, 4'b0010, 1'b0},
+        '{32'h0000_0000, 4'b0100, 1'b0},
+        '{32'hFFFF_FFFF, 4'b0000, 1'b1}
+    };
+    logic [15:0] stored[$];
+    logic [31:0] d;
+    bit e;
+    wr(MDT_ADDR_TPL_INDEX, 32'd0);
+    foreach (tries[i]) begin
+      apb(1'b1, MDT_ADDR_TPL_DATA, tries[i].value, tries[i].strb, d, e);
+      if (e == tries[i].legal)
+        fail($sformatf("TPL_DATA 0x%08h strb %b: PSLVERR %b", tries[i].value, tries[i].strb, e));
+      if (tries[i].legal && tries[i].strb != 4'b0000) stored.push_back(tries[i].value[15:0]);
+      rd_expect(MDT_ADDR_TPL_INDEX, 32'hFFFF_FFFF, 32'(stored.size()), "TPL_INDEX");
+    end
+    // Commit and read the stored samples back as a template job does
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+    wait_scan();
+    foreach (stored[i]) begin
+      @(negedge clk);
+      sch_tpl_rd_en = 1'b1;
+      sch_tpl_rd_addr = 8'(i);
+      @(negedge clk);
+      sch_tpl_rd_en = 1'b0;
+      @(negedge clk);
+      if (reg_tpl_rd_data !== stored[i])
+        fail($sformatf("template sample %0d: 0x%04h, expected 0x%04h", i, reg_tpl_rd_data,
+                       stored[i]));
+    end
+    check_all();
+  endtask
+
+  // Reads directly after an accepted write see its effect: RING_HEAD after
+  // RING_BASE or RING_SIZE, STATUS.RUNNING after RUN and STOP. The case
+  // stands in for the scheduler's run control and the writer's head.
+  bit emulate = 1'b0;
+  bit emulate_run_wait = 1'b0;
+
+  always @(posedge clk) begin
+    if (emulate && rst_n) begin
+      if (reg_stop) begin
+        sch_running <= 1'b0;
+        emulate_run_wait <= 1'b0;
+      end else if (reg_run && !sch_running) begin
+        if (hst_sweep_busy) emulate_run_wait <= 1'b1;
+        else sch_running <= 1'b1;
+      end else if (emulate_run_wait && !hst_sweep_busy) begin
+        sch_running <= 1'b1;
+        emulate_run_wait <= 1'b0;
+      end
+      if (reg_ring_cfg_wr) wr_ring_head <= 16'd0;
+    end
+  end
+
+  task automatic t_back_to_back();
+    logic [31:0] run_mask = 32'h1 << MDT_STATUS_RUNNING;
+    @(negedge clk);
+    emulate = 1'b1;
+    // RING_HEAD
+    @(negedge clk);
+    wr_ring_head = 16'd6;
+    wr(MDT_ADDR_RING_SIZE, 32'd64);
+    rd_expect(MDT_ADDR_RING_HEAD, 32'hFFFF_FFFF, 32'd0, "head directly after RING_SIZE");
+    rd_expect(MDT_ADDR_RING_HEAD, 32'hFFFF_FFFF, 32'd0, "head after RING_SIZE");
+    @(negedge clk);
+    wr_ring_head = 16'd33;
+    wr(MDT_ADDR_RING_BASE, 32'h0800_0100);
+    rd_expect(MDT_ADDR_RING_HEAD, 32'hFFFF_FFFF, 32'd0, "head directly after RING_BASE");
+    rd_expect(MDT_ADDR_RING_TAIL, 32'hFFFF_FFFF, 32'd0, "tail after RING_BASE");
+    // A refused ring write leaves the head
+    @(negedge clk);
+    wr_ring_head = 16'd21;
+    sch_busy = 1'b1;
+    ring_write_expect(MDT_ADDR_RING_SIZE, 32'd128, 1'b1);
+    rd_expect(MDT_ADDR_RING_HEAD, 32'hFFFF_FFFF, 32'd21, "head directly after a refused write");
+    @(negedge clk);
+    sch_busy = 1'b0;
+    // RUN and STOP
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+    rd_expect(MDT_ADDR_STATUS, run_mask, run_mask, "RUNNING directly after RUN");
+    rd_expect(MDT_ADDR_STATUS, run_mask, run_mask, "RUNNING after RUN");
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+    rd_expect(MDT_ADDR_STATUS, run_mask, run_mask, "RUNNING directly after RUN while running");
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+    rd_expect(MDT_ADDR_STATUS, run_mask, 32'd0, "RUNNING directly after STOP");
+    rd_expect(MDT_ADDR_STATUS, run_mask, 32'd0, "RUNNING after STOP");
+    // A ring write directly after RUN is refused
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+    ring_write_expect(MDT_ADDR_RING_BASE, 32'h0900_0000, 1'b1);
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+    ring_write_expect(MDT_ADDR_RING_BASE, 32'h0900_0000, 1'b0);
+    // A RUN during the sweep waits for its end, and so does RUNNING
+    @(negedge clk);
+    hst_sweep_busy = 1'b1;
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+    rd_expect(MDT_ADDR_STATUS, run_mask, 32'd0, "RUNNING directly after RUN in the sweep");
+    idle(5);
+    rd_expect(MDT_ADDR_STATUS, run_mask, 32'd0, "RUNNING in the sweep");
+    @(negedge clk);
+    hst_sweep_busy = 1'b0;
+    idle(2);
+    rd_expect(MDT_ADDR_STATUS, run_mask, run_mask, "RUNNING after the sweep");
+    // STOP while a RUN waits for the sweep
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+    @(negedge clk);
+    hst_sweep_busy = 1'b1;
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+    rd_expect(MDT_ADDR_STATUS, run_mask, 32'd0, "RUNNING directly after STOP in the sweep");
+    @(negedge clk);
+    hst_sweep_busy = 1'b0;
+    idle(2);
+    rd_expect(MDT_ADDR_STATUS, run_mask, 32'd0, "RUNNING after a RUN stopped in the sweep");
+    @(negedge clk);
+    emulate = 1'b0;
+    check_all();
+    check_cfg();
   endtask
 
   // CFG_BINS against MAX_BINS of the build: every size up to it is taken and
@@ -1628,6 +1903,9 @@ module tb_reg #(
       "tpl_stats": t_tpl_stats();
       "limits": t_limits();
       "ring": t_ring();
+      "strb_zero": t_strb_zero();
+      "tpl_sign": t_tpl_sign();
+      "back_to_back": t_back_to_back();
       "bins_max": t_bins_max();
       "reset_mid": t_reset_mid();
       "random": t_random();

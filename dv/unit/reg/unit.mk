@@ -12,7 +12,7 @@ reg_FLAGS := --timescale 1ns/1ps -CFLAGS -I$(CURDIR)/sw
 
 TESTS += reg.reset_values reg.access reg.legal reg.pstrb reg.w1c reg.stat \
          reg.cmd reg.tpl reg.tpl_stats reg.limits reg.ring reg.reset_mid reg.random \
-         reg.header reg.bins_max
+         reg.header reg.bins_max reg.strb_zero reg.tpl_sign reg.back_to_back
 
 # The same bench on a register block built for 512 bins, where CFG_BINS
 # refuses 1,024 and 2,048 and resets to 512
