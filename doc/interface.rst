@@ -107,9 +107,15 @@ the template valid bit. RAM contents are undefined after reset.
 While the block is in reset no port accepts or starts a transfer:
 ``pready`` is low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``laser_fire`` are
 low, ``m_axi_bready`` is low, and TDC inputs are ignored. A burst that was
-outstanding when reset was asserted is abandoned; its response, if it still
-arrives, is ignored. After reset the histogram banks are swept to zero for
-1,024 cycles (STATUS.SWEEP). TDC events are ignored during the sweep, APB
+outstanding when reset was asserted is abandoned. Its response is ignored
+only if the interconnect is reset with the block or the response arrives
+before the first burst after reset is formed, one cycle ahead of its
+AWVALID. Every burst has ID 0, so a later response is taken as the response
+of the new burst, which advances RING_HEAD early and can raise FRAME_DONE.
+A write burst cut short by reset also leaves the slave waiting for beats
+that the next burst would supply. The interconnect should therefore be
+reset together with the block. After reset the histogram banks are swept
+to zero for 1,024 cycles (STATUS.SWEEP). TDC events are ignored during the sweep, APB
 accesses are served, and a RUN command written during the sweep takes effect
 when the sweep ends. The sweep is MAX_BINS / 2 cycles long, where MAX_BINS is
 the top's parameter (2,048 in the shipped build), so a reduced build made for
@@ -350,8 +356,13 @@ firmware writes RING_TAIL with the index of the next slot it will read.
 Equal pointers mean an empty ring. The ring is full when it holds
 RING_SIZE - 1 records, counting records whose writes are issued but not
 answered, so one slot always stays free. A record that reaches the head of
-the record FIFO while the ring is full is dropped, and so is a record that
-finds the record FIFO (65 records) full. A drop increments STAT_REC_DROP,
+the record FIFO while the ring is full is dropped. The record FIFO holds 128
+records, each until its write data is read out, and every lane feeds it
+through a queue of 4 records. An echo or no-echo record offered while the
+queue of its lane is full is dropped on arrival. A frame record waits in a
+hold of one record until the records offered before it or in its cycle have
+entered the record FIFO, and a frame record offered while the previous one
+still waits there is dropped. A drop increments STAT_REC_DROP,
 raises REC_DROP and sets REC_DROP in the frame record of its frame. A
 dropped frame record raises REC_DROP and no FRAME_DONE.
 
@@ -568,7 +579,10 @@ them.
 
 A register whose value is illegal for a field width (for example CFG_GATE
 bits 31:16) is illegal when any of the unused bits is set, except for
-FIR_COEF as noted.
+FIR_COEF as noted and TPL_DATA. A TPL_DATA sample may be written
+zero-extended (bits 31:16 zero) or sign-extended (bits 31:15 all ones, a
+negative sample). Both 0x00008000 and 0xFFFF8000 write -32,768, while
+0xFFFF0000 and 0x00018000 are illegal.
 
 10.1 STATUS
 -----------
