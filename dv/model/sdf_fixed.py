@@ -12,7 +12,8 @@ compares the unit outputs sample by sample. The product bound of a data job
 takes the peak T_pk of the stored template spectrum, and the inverse
 transform carries 21-bit samples with three fraction bits. The asat bit is
 compared as the OR over each job's output samples of a unit. Exits 1 on any
-mismatch, on a run with a missing file and on a folder without runs.
+mismatch, on a run with a missing file or no sample to compare, and on a
+folder without runs.
 
 Files of run R (one sample a line, decimal):
   R.snap      two lines "size coded sfwd sinv xshift auto", slots 0 and 1
@@ -31,14 +32,18 @@ the chain files, the stand-alone files or both, and starts from reset.
 
 --selftest checks the arithmetic against values from the datasheets, the
 inverse path and the mdt_xsp rules on hand-made blocks, the product bit by
-bit and a few blocks against float64 transforms and correlations.
+bit and a few blocks against float64 transforms and correlations, and that
+a run with empty dumps fails.
 """
 
+import contextlib
 import glob
+import io
 import math
 import os
 import random
 import sys
+import tempfile
 from collections import deque
 
 # ----------------------------------------------------------------------------
@@ -562,6 +567,9 @@ def check_run(folder, run):
         checked.append("solo_out")
     if not checked:
         raise ValueError("run %s has no input file" % run)
+    # A bench that fed nothing must not pass on empty dumps
+    if total_samples == 0:
+        raise ValueError("run %s compares no sample" % run)
     return total_errors, total_samples, checked, report
 
 
@@ -925,6 +933,18 @@ def selftest():
     # delay mode
     for log_n in (8, 11):
         check(*pulse_case(log_n, [rng.randrange(-131072, 131072) for _ in range(1 << log_n)]))
+
+    # a run whose dumps are empty fails the replay
+    with tempfile.TemporaryDirectory() as folder:
+        base = os.path.join(folder, "empty")
+        with open(base + ".snap", "w") as handle:
+            handle.write("3 1 60 384 9 1\n" * 2)
+        for name in ("ffw_in", "ffw_out", "xsp_out", "fiv_out", "gain"):
+            open(base + "." + name, "w").close()
+        with contextlib.redirect_stdout(io.StringIO()) as text:
+            rc = replay(folder)
+    check(rc == 1 and "compares no sample" in text.getvalue(),
+          "replay fails a run with empty dumps")
 
     print("SELFTEST SUMMARY: %d failed" % len(failures))
     return 1 if failures else 0

@@ -705,8 +705,7 @@ module tb_mdt_top;
     frames_checked++;
 
     if (float_fd != 0) begin
-      $fdisplay(float_fd, "FRAME %0d %0d %s", frame, frame * int'(use_cfg.shots), cfg_image(use_cfg
-                ));
+      $fdisplay(float_fd, "FRAME %0d %0d %s", frame, frame_first_of(frame), cfg_image(use_cfg));
       foreach (recs[i]) $fdisplay(float_fd, "REC %032h", recs[i]);
     end
     $display("frame %0d checked: %0d records, %0d echoes, %0d accepted events, stall %0d", frame,
@@ -788,18 +787,26 @@ module tb_mdt_top;
       dv_fail($sformatf("buffers not free when idle, STATUS %08h", status));
   endtask
 
-  // Every fired frame has its frame record, and the counters agree
+  // Every fire belongs to a frame with its frame record, and the counters
+  // agree. The fires must end exactly at the first shot of the next frame,
+  // so a frame cut short without its frame record or a stray fire fails.
   task automatic final_checks(input int stat_frames_expected);
     logic [31:0] v;
-    int fired;
+    int fires;
     collect_stimulus();
-    fired = shot_by_id.size() / int'(cfg_now.shots);
-    if (shots_vary) fired = (shot_by_id.size() == frame_first_of(next_frame)) ? next_frame : -1;
-    if (allow_rec_drop) while (next_frame < fired) skipped_frame(next_frame++);
-    if (fired != frames_checked + frames_dropped)
+    fires = shot_by_id.size();
+    if (allow_rec_drop) while (frame_first_of(next_frame) < fires) skipped_frame(next_frame++);
+    if (fires != frame_first_of(next_frame))
+      dv_fail($sformatf(
+              "%0d fires, the %0d frames with a frame record end at shot %0d",
+              fires,
+              next_frame,
+              frame_first_of(next_frame)
+              ));
+    if (next_frame != frames_checked + frames_dropped)
       dv_fail($sformatf(
               "%0d frames fired, %0d frame records seen, %0d dropped",
-              fired,
+              next_frame,
               frames_checked,
               frames_dropped
               ));
@@ -851,11 +858,37 @@ module tb_mdt_top;
     $display("checked %0d frames, %0d records compared", frames_checked, model.checked_records);
   endtask
 
+  // irq high with an enabled cause, then the causes cleared and irq low.
+  // irq may follow IRQ_STATUS a cycle late, so the low level is sampled
+  // IRQ_SETTLE cycles after the W1C write and judged by the read after it.
+  // A cause stays set until it is written, also one raised in the cycle of
+  // the W1C write, so a read without an enabled cause means that none was
+  // pending since the write.
+  localparam IRQ_SETTLE = 4;
+
   task automatic check_irq(input logic [31:0] enable);
-    logic [31:0] v;
-    u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
-    if (((v & enable) != 0) && irq !== 1'b1)
-      dv_fail($sformatf("IRQ_STATUS %02h enabled %02h, irq low", v, enable));
+    logic [31:0] status, again;
+    logic level;
+    u_apb.rd(MDT_ADDR_IRQ_STATUS, status);
+    if ((status & enable) != 0 && irq !== 1'b1)
+      dv_fail($sformatf("IRQ_STATUS %02h enabled %02h, irq low", status, enable));
+
+    if ((status & enable) != 0) u_apb.wr(MDT_ADDR_IRQ_STATUS, status & enable);
+    repeat (IRQ_SETTLE) @(negedge clk);
+    level = irq;
+    u_apb.rd(MDT_ADDR_IRQ_STATUS, again);
+    if ((again & enable) == 0 && level !== 1'b0)
+      dv_fail($sformatf(
+              "IRQ_STATUS %02h enabled %02h after clearing %02h, irq %b",
+              again,
+              enable,
+              status & enable,
+              level
+              ));
+    if ((again & enable) != 0 && irq !== 1'b1)
+      dv_fail($sformatf("IRQ_STATUS %02h enabled %02h, irq low", again, enable));
+    $display("irq: %02h pending and cleared, then %02h and irq %b", status & enable,
+             again & enable, level);
   endtask
 
   // ==========================================================================
@@ -1326,7 +1359,8 @@ module tb_mdt_top;
               "saturation case: %0d saturated bins, %0d ASAT records", sat_total, asat_records));
   endtask
 
-  // Short CODED frames must not hang
+  // Short CODED frames must not hang. Frame 0 carries the template job, and
+  // the quiet memory holds every frame to the latency bound.
   task automatic case_coded_short();
     mdt_cfg_t cfg;
     int tpl[MDT_TPL_LEN];
@@ -1334,7 +1368,7 @@ module tb_mdt_top;
     cfg.shots = 10;
     cfg.period = 64;
     configure(cfg);
-    ring_default(1024);
+    ring_quiet(1024);
     for (int i = 0; i < MDT_TPL_LEN; i++) tpl[i] = (i < 32) ? 4000 : 0;
     load_template(tpl);
     photons_default(cfg, 2.0, 5.0);
@@ -1346,6 +1380,8 @@ module tb_mdt_top;
     run_frames(4);
     stop_and_drain();
     final_checks(frames_checked);
+    if (spec_jobs != 1)
+      dv_fail($sformatf("%0d template jobs required by the checked frames, 1 planned", spec_jobs));
   endtask
 
   // CODED frame before any template: NOTPL, no echoes, NO_TPL cause
@@ -1491,7 +1527,9 @@ module tb_mdt_top;
     cfg = coded_low_cfg(size, first, auto_scale, shots);
     if (auto_scale) float_open();
     configure(cfg);
-    ring_default(1024);
+    // the register schedule cases hold their frames to the latency bound
+    if (auto_scale) ring_default(1024);
+    else ring_quiet(1024);
     enable_irqs();
     load_template(tpl);
     photons_coded(cfg, tpl, chips, echo_mean, ambient);
@@ -1499,6 +1537,8 @@ module tb_mdt_top;
     run_frames(frames);
     stop_and_drain();
     final_checks(frames_checked);
+    if (spec_jobs != 1)
+      dv_fail($sformatf("%0d template jobs required by the checked frames, 1 planned", spec_jobs));
     check_irq(32'h3F);
     if (auto_scale && asat_records != 0)
       dv_fail($sformatf("%0d ASAT records with the automatic schedule", asat_records));

@@ -49,7 +49,7 @@ TESTS += $(addprefix top.,$(TOP_CASES))
 
 # Latency on every frame of the cases with a memory that does not stall
 LATENCY_CASES := dark_last_2048 dark_last_512 foreign_late_2048 foreign_late_512 stop \
-                 dark_tail_512
+                 dark_tail_512 coded_short coded_mask_2048_multi coded_mask_512_multi
 
 .PHONY: top-latency
 top-latency: bench-top
