@@ -21,9 +21,9 @@ Id    Failing case                                  Severity     Fix            
 DR-1  A frame starts between the writes of a        data         Snapshot per frame. CFG_LOCK makes a        ``sch.lock``, ``top.mode_switch``
       multi-register change and runs with half-old  corruption   preparation reuse the previous snapshot
       and half-new settings
-DR-2  A template job started by LOAD_TPL delays a   missed       Template jobs attach to a CODED frame at    ``sch.tpl_rules``, ``top.coded_short``
-      running frame past the latency bound, or runs target, data its preparation and are always a full
-      through transforms held as delays in PULSE    corruption   transform at that frame's N
+DR-2  A template job started by LOAD_TPL delays a   missed       Template jobs attach to a CODED frame at    ``sch.tpl_rules``, ``top.coded_short``, ``top.coded_mask_512_multi``,
+      running frame past the latency bound, or runs target, data its preparation and are always a full       ``top.coded_mask_2048_multi`` (the three top-level cases hold every
+      through transforms held as delays in PULSE    corruption   transform at that frame's N                 frame, the first with its template job, to the latency bound)
       mode and stores a time-domain template
 DR-3  A re-transform reads the template buffer      data         Two template buffers. TPL_DATA writes the   ``reg.tpl``, ``sch.tpl_rules``, ``top.no_template``
       while firmware rewrites it, or transforms     corruption   staging one and LOAD_TPL swaps them and

@@ -387,21 +387,42 @@ and ends with STOP and a wait for STATUS idle with both buffers FREE. Every
 record of every frame is compared bit-exactly with the model, in order per
 channel. The frame record is compared field by field (type, flags, count,
 frame number, saturated bins, zero TDC drops where the rate is within the
-specification). At the end every fired frame must have had its frame
-record, and STAT_FRAMES, STAT_SAT, STAT_STALL, STAT_DROP, STAT_SHOT_TMO,
-STAT_REC_DROP and the CH_RATE and CH_OOG of the last frame must agree with
-the model. The latency of every frame with an accepted event is printed and
-checked against 21,500 cycles at 2,048 bins and 6,000 cycles at 512 bins.
+specification). At the end the number of fires must equal the first shot
+of the frame after the last frame record, so that a frame cut short
+without its frame record or a fire after the last frame fails the case.
+STAT_FRAMES, STAT_SAT, STAT_STALL, STAT_DROP, STAT_SHOT_TMO, STAT_REC_DROP
+and the CH_RATE and CH_OOG of the last frame must agree with the model. The
+latency of every frame with an accepted event is printed, and in the cases
+with a memory without stalls it is checked against 21,500 cycles at 2,048
+bins and 6,000 cycles at 512 bins.
+
+The cases that enable every interrupt cause end with an interrupt check.
+These are pulse_multi, pulse_first (with pulse_first_2048_floor_off),
+coded_2048, coded_512, the coded_auto, coded_mask and coded_zs cases,
+coded_stop_2048, long_random, tdc_overflow and tdc_distinct_rate. With an
+enabled cause in IRQ_STATUS, irq must be high. The enabled causes are then
+cleared by a W1C write. Because irq is a register behind IRQ_STATUS
+(Control datasheet, section 2.6), it is sampled four cycles after the
+write, and it must be low there when the read of IRQ_STATUS that follows
+shows no enabled cause. A cause raised in the cycle of the write stays set
+and shows in that read, and irq is then expected high.
+
+With seed 1 on commit 557ebcd every one of these 28 cases saw irq high with
+FRAME_DONE pending (with TDC_DROP as well in tdc_overflow and
+tdc_distinct_rate) and low after the write. A scratch copy of the bench
+that expected irq high after the write failed coded_mask_512_multi, and
+copies that expected one fire more, or counted one stray fire, failed
+coded_short on the fire count.
 
 The following table lists the cases.
 
 ================== ==================================================== ===============
 Case               Scenario and checks                                  Review item
 ================== ==================================================== ===============
-pulse_multi_2048   PULSE, MULTI_EVENT, 2,048 bins of 2 LSB, 16          latency
+pulse_multi_2048   PULSE, MULTI_EVENT, 2,048 bins of 2 LSB, 16
                    channels, echoes, ambient, dead time, foreign
                    lidar, AXI stalls; float ranges
-pulse_multi_512    as above at 512 bins                                 latency
+pulse_multi_512    as above at 512 bins
 pulse_first_2048   PULSE, FIRST_PHOTON, 2,048 bins; float ranges
 pulse_first_512    PULSE, FIRST_PHOTON, 512 bins; float ranges
 coded_2048         CODED with a 64-chip template; float ranges          DR-9
@@ -429,7 +450,9 @@ corners_first      as above in FIRST_PHOTON (early shots)
 ring_full          ring of 24 not read for three frames: 23 records,
                    REC_DROP, frame records dropped, the rest in
                    order, STAT_REC_DROP exact
-coded_short        CODED, CFG_SHOTS 10, period 64: no hang              DR-2 deadlock
+coded_short        CODED, CFG_SHOTS 10, period 64, memory without       DR-2 deadlock,
+                   stalls: no hang, a template job in frame 0,          latency
+                   latency of every frame
 no_template        CODED with no template: NOTPL, no echoes, NO_TPL     DR-3
 axi_error          three SLVERR responses: AXI_ERR, STAT_AXI_ERR, ring
                    still advances
@@ -487,10 +510,16 @@ coded_zs_2048_multi        AUTO, MULTI_EVENT, 400 shots, zero-sum, 64 chips
                            of +-16,384; float ranges
 coded_zs_2048_first        AUTO, FIRST_PHOTON, 400 shots, zero-sum, 64
                            chips of +-32,767; float ranges
-coded_mask_2048_multi      AUTO clear, MULTI_EVENT, 100 shots
-coded_mask_1024_first      AUTO clear, FIRST_PHOTON, 100 shots
-coded_mask_512_multi       AUTO clear, MULTI_EVENT, 100 shots
-coded_mask_256_first       AUTO clear, FIRST_PHOTON, 100 shots
+coded_mask_2048_multi      AUTO clear, MULTI_EVENT, 100 shots, memory        DR-2, latency
+                           without stalls: latency of every frame, the
+                           first with its template job
+coded_mask_1024_first      AUTO clear, FIRST_PHOTON, 100 shots, memory
+                           without stalls
+coded_mask_512_multi       AUTO clear, MULTI_EVENT, 100 shots, memory        DR-2, latency
+                           without stalls: latency of every frame, the
+                           first with its template job
+coded_mask_256_first       AUTO clear, FIRST_PHOTON, 100 shots, memory
+                           without stalls
 coded_mixed_2048           AUTO, MULTI_EVENT, 8 LSB bins: channel 0 with     RV-1
                            every event on bin 0 (saturating), the others
                            random at the TDC rate limit; two frames with a
@@ -724,10 +753,17 @@ of that case.
 
 The latency bound of the Interface Specification (section 6.2) holds for a
 memory that answers without stalls. It is therefore enforced in the cases
-that run the memory without stalls (dark_last, foreign_late, stop and
-dark_tail_512) and only printed in the others. ``make top-latency`` runs the
-enforced cases and prints the largest latency of each. The bench builds from
-the file list ``rtl/mdt_top.f``.
+that run the memory without stalls and only printed in the others. These
+are the PULSE cases dark_last, foreign_late, stop and dark_tail_512, and
+the CODED cases coded_short and coded_mask, in which the first frame
+carries the template job. The bound is given for 2,048 and 512 bins, so
+``make top-latency`` runs the enforced cases at those sizes
+(coded_mask_2048_multi and coded_mask_512_multi of the coded_mask cases) and
+prints the largest latency of each. With seed 1 on commit 557ebcd the CODED
+frames reached at most 5,565 cycles at 512 bins (coded_short, frame 0 with
+its template job, the later frames 5,424 to 5,436) and 20,789 cycles at
+2,048 bins (coded_mask_2048_multi, frame 0). The bench builds from the file
+list ``rtl/mdt_top.f``.
 
 6.1 Results
 -----------

@@ -105,8 +105,8 @@ listed in the known-issues document.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, 2,048 bins, last event to frame-record response | 21,500 cycles | 21,197 cycles worst (dark last shot), 20,799 (late foreign photon), seeds 3 to 6, commit 590c61c | `make test-top` |
-| Latency, 512 bins | 6,000 cycles | 5,837 cycles worst (dark last shot), seeds 3 to 6, commit 590c61c; 7,234 (worst of four frames) with three dark shots at the end of each frame (known issue K3), in the same run and by `make top-latency` | `make test-top`, `make top-latency` |
+| Latency, 2,048 bins, last event to frame-record response | 21,500 cycles | PULSE: 21,197 cycles worst (dark last shot), 20,799 (late foreign photon), seeds 3 to 6, commit 590c61c, and the same with seed 1 on commit 557ebcd. CODED: 20,789 cycles worst (coded_mask_2048_multi, first frame with its template job), seed 1, measured on commit 557ebcd | `make test-top`, `make top-latency` |
+| Latency, 512 bins | 6,000 cycles | PULSE: 5,837 cycles worst (dark last shot), seeds 3 to 6, commit 590c61c, and the same with seed 1 on commit 557ebcd; 7,234 (worst of four frames) with three dark shots at the end of each frame (known issue K3), in the same runs. CODED: 5,565 cycles worst (coded_short, first frame with its template job), 5,432 (coded_mask_512_multi), seed 1, measured on commit 557ebcd | `make test-top`, `make top-latency` |
 | Correlation SQNR, full-scale random histograms, 256-chip random binary template | 55 dB at every size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms | `make sdf-sqnr` |
 | Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON | `make sdf-sqnr` |
 | Pile-up output against float64 | 2 LSB | 1.027 LSB worst over the 354,736 live bins compared at the unit outputs; 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (seed 1, commit 06b1ab9) | `make run-pil.sweep` (part of `make test-pil`) |
