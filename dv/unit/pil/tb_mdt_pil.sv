@@ -645,6 +645,29 @@ module tb_mdt_pil;
   endtask
 
   // --------------------------------------------------------------------------
+  // Stimulus seed
+  // --------------------------------------------------------------------------
+  // FNV-1a hash of the case name, then of the simulator seed
+  function automatic int unsigned stimulus_seed(input string name);
+    int unsigned seed = 32'h811C_9DC5;
+    int unsigned sim_seed = 1;
+    void'($value$plusargs("verilator+seed+%d", sim_seed));
+    for (int i = 0; i < name.len(); i++) seed = (seed ^ name[i]) * 32'h0100_0193;
+    seed = (seed ^ sim_seed) * 32'h0100_0193;
+    return (seed == 0) ? 1 : seed;
+  endfunction
+
+  // $urandom(seed) reseeds only the generator that untracked processes share.
+  // A process that Verilator tracks (fork, disable fork, process::self) keeps
+  // its own generator, so both are seeded.
+  task automatic seed_stimulus(input string name);
+    int unsigned seed = stimulus_seed(name);
+    void'($urandom(seed));
+    process::self().srandom(seed);
+    $display("stimulus seed %0d", seed);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test cases
   // --------------------------------------------------------------------------
   `include "tb_mdt_pil_cases.svh"
@@ -653,7 +676,7 @@ module tb_mdt_pil;
     string name;
     build_tables();
     if (!$value$plusargs("test=%s", name)) name = "sweep";
-    void'($urandom(32'h5EED_0000 + name.len()));
+    seed_stimulus(name);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
