@@ -933,8 +933,13 @@ wr      9     9      0      both_lanes paced to the writer's input rate
 Before the pacing, wr.both_lanes failed with seeds 4 to 8, because its
 stimulus offered more records than the writer's specified input rate
 (Control datasheet, section 4, Verification). Every case except pk.random_sep,
-pk.float and pil.sweep also passed with seeds 9 to 20. In the hst, pk and
-wr benches the seed also changes the stimulus.
+pk.float and pil.sweep also passed with seeds 9 to 20. In the fir, hst,
+pil, pk and wr benches the seed also changes the stimulus. The fir, pil and
+wr benches seed the stimulus of each case from a hash of its name and of
+the seed, so each case draws its own random values. When the table above
+was made, the stimulus of the fir and pil benches was the same with every
+seed, and in the wr bench the seed changed only the records and pacing
+drawn by the sequencer, not the AXI responses or the firmware's reads.
 
 7 Cover Points
 ==============
