@@ -307,8 +307,9 @@ module tb_mdt_fir;
   int vq[$];
   int taps[MDT_TAPS];
 
+  // Taps span the signed 12-bit coefficient range
   function automatic void random_taps(input int range);
-    for (int j = 0; j < MDT_TAPS; j++) taps[j] = $urandom_range(2 * range) - range;
+    for (int j = 0; j < MDT_TAPS; j++) taps[j] = $urandom_range(2 * range - 1) - range;
   endfunction
 
   function automatic void random_data(input int n, input int max_value);
