@@ -970,12 +970,15 @@ Before the pacing, wr.both_lanes failed with seeds 4 to 8, because its
 stimulus offered more records than the writer's specified input rate
 (Control datasheet, section 4, Verification). Every case except pk.random_sep,
 pk.float and pil.sweep also passed with seeds 9 to 20. In the fir, hst,
-pil, pk and wr benches the seed also changes the stimulus. The fir, pil and
-wr benches seed the stimulus of each case from a hash of its name and of
-the seed, so each case draws its own random values. When the table above
-was made, the stimulus of the fir and pil benches was the same with every
-seed, and in the wr bench the seed changed only the records and pacing
-drawn by the sequencer, not the AXI responses or the firmware's reads.
+pil, pk, reg and wr benches the seed also changes the stimulus. The fir,
+pil, reg and wr benches seed the stimulus of each case from a hash of its
+name and of the seed, so each case draws its own random values. When the
+table above was made, the stimulus of the fir, pil and reg benches was the
+same with every seed, and in the wr bench the seed changed only the
+records and pacing drawn by the sequencer, not the AXI responses or the
+firmware's reads. The sdf bench takes its stimulus seed from a ``+seed``
+argument that the runner does not pass, so its stimulus is the same with
+every seed.
 
 7 Cover Points
 ==============

@@ -1874,13 +1874,31 @@ module tb_reg #(
     end
   endtask
 
+  function automatic int unsigned stimulus_seed(input string name);
+    int unsigned seed = 32'h811C_9DC5;
+    int unsigned sim_seed = 1;
+    void'($value$plusargs("verilator+seed+%d", sim_seed));
+    for (int i = 0; i < name.len(); i++) seed = (seed ^ name[i]) * 32'h0100_0193;
+    seed = (seed ^ sim_seed) * 32'h0100_0193;
+    return (seed == 0) ? 1 : seed;
+  endfunction
+
+  // $urandom(seed) reseeds only the generator that untracked processes share.
+  // A process that Verilator tracks keeps its own generator, so both are seeded.
+  task automatic seed_stimulus(input string name);
+    int unsigned seed = stimulus_seed(name);
+    void'($urandom(seed));
+    process::self().srandom(seed);
+    $display("stimulus seed %0d", seed);
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "reset_values";
-    void'($urandom(32'h5EED_0000 + test.len()));
+    seed_stimulus(test);
     m_reset();
     m_tpl_commit = 0;
     for (int b = 0; b < 2; b++) for (int i = 0; i < 256; i++) m_tpl_written[b][i] = 1'b0;
