@@ -104,35 +104,56 @@ def read_dat(path):
 
 
 def read_results(results_dir, tests):
-    """Result word of every case (PASS, XPASS, XFAIL, FAIL), None when it has none."""
+    """Result of every case as (word, seeds whose signature matched), None when it has none."""
     results = OrderedDict()
     for test in tests:
         path = os.path.join(results_dir, test)
-        word = None
+        result = None
         if os.path.isfile(path):
             with open(path) as handle:
                 fields = handle.readline().split()
-            if len(fields) >= 2 and fields[0] in ("PASS", "XPASS", "XFAIL", "FAIL") \
-                    and fields[1] == test:
-                word = fields[0]
+                flag = handle.readline().strip()
+            if len(fields) >= 2 and fields[0] in ("PASS", "XFAIL", "FAIL") and fields[1] == test:
+                matched = None
+                match = re.fullmatch(r"signature matched, seeds((?: \S+)+)", flag)
+                if fields[0] == "XFAIL" and match:
+                    matched = match.group(1).split()
+                result = (fields[0], matched)
             else:
                 fail("%s: cannot parse the result line" % path)
         else:
             fail("no result for %s in %s: the case was not run" % (test, results_dir))
-        results[test] = word
+        results[test] = result
     return results
 
 
-def merge(dat_dir, results, seeds, known, merged):
-    """Files merged of every case; an empty dict on failure."""
+def select(dat_dir, results, seeds, known):
+    """Coverage files to merge and their count per case. A failed case and a
+    known failure whose signature was not matched for every seed are left out."""
     inputs = []
     files = OrderedDict()
     for test, result in results.items():
         files[test] = 0
         if result is None:
             continue
-        if result == "FAIL":
-            fail("%s failed and is not a listed known failure" % test)
+        word, matched = result
+        if word == "FAIL":
+            if test in known:
+                fail("%s is a listed known failure that failed otherwise than its signature, "
+                     "its coverage is not merged" % test)
+            else:
+                fail("%s failed and is not a listed known failure, its coverage is not merged"
+                     % test)
+            continue
+        if word == "XFAIL":
+            if test not in known:
+                fail("%s is a known failure by its result but not listed, its coverage is not "
+                     "merged" % test)
+                continue
+            if matched is None or sorted(matched) != sorted(seeds):
+                fail("%s has no matched signature for seeds %s, its coverage is not merged" % (
+                    test, " ".join(seeds)))
+                continue
         # One file per seed; every case that was run must have written it
         for seed in seeds:
             path = os.path.join(dat_dir, "%s.seed%s.dat" % (test, seed))
@@ -142,6 +163,12 @@ def merge(dat_dir, results, seeds, known, merged):
             else:
                 fail("no coverage file %s: the case stopped before its end%s" % (
                     path, " (listed known failure)" if test in known else ""))
+    return inputs, files
+
+
+def merge(dat_dir, results, seeds, known, merged):
+    """Files merged of every case; an empty dict on failure."""
+    inputs, files = select(dat_dir, results, seeds, known)
     if not inputs:
         fail("no coverage file to merge")
         return {}
@@ -157,24 +184,28 @@ def merge(dat_dir, results, seeds, known, merged):
 
 
 def print_cases(results, files, seeds, known):
-    """Cases merged, with every known failure and every case short of files named."""
-    counts = OrderedDict((word, 0) for word in ("PASS", "XPASS", "XFAIL", "FAIL"))
+    """Cases merged, with every known failure, failed case and case short of files named."""
+    counts = OrderedDict((word, 0) for word in ("PASS", "XFAIL"))
+    failed = 0
     for test, result in results.items():
-        if result in counts and files[test] > 0:
-            counts[result] += 1
+        if result is not None and result[0] in counts and files[test] > 0:
+            counts[result[0]] += 1
+        elif result is not None and result[0] == "FAIL":
+            failed += 1
     print("")
     print("Cases merged: %d coverage files of %d of %d cases, seeds %s" % (
         sum(files.values()), sum(1 for count in files.values() if count > 0), len(results),
         " ".join(seeds)))
-    print("  %d passed, %d listed known failures that failed, %d listed known failures "
-          "that passed, %d failed" % (counts["PASS"], counts["XFAIL"], counts["XPASS"],
-                                      counts["FAIL"]))
+    print("  %d passed, %d listed known failures with their signature, %d failed and not "
+          "merged" % (counts["PASS"], counts["XFAIL"], failed))
     for test, result in results.items():
-        if result == "PASS" and files[test] == len(seeds):
+        word = result[0] if result else "NONE"
+        if word == "PASS" and files[test] == len(seeds):
             continue
-        print("  %-6s %-44s %d of %d files%s" % (
-            result or "NONE", test, files[test], len(seeds),
-            ", listed known failure" if test in known else ""))
+        print("  %-6s %-44s %d of %d files%s%s" % (
+            word, test, files[test], len(seeds),
+            ", listed known failure" if test in known else "",
+            ", not merged" if word == "FAIL" else ""))
 
 
 def expand(span):
@@ -329,8 +360,8 @@ def main():
     print_cases(results, files, seeds, known)
 
     print("")
-    print("Coverage of the shipped RTL (%d coverage files of %d cases merged)" % (
-        merged_count, len(tests)))
+    print("Coverage of the shipped RTL (%d coverage files of %d of %d cases merged)" % (
+        merged_count, sum(1 for count in files.values() if count > 0), len(tests)))
     print("%-12s %8s %8s %8s %8s  %s" % ("unit", "lines", "line %", "branches", "branch %", "result"))
     total = {"line": [0, 0], "branch": [0, 0]}
     for unit, stat in stats.items():
