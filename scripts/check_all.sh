@@ -58,12 +58,15 @@ done
 # The instrumented tests and the mutants each get a job server of one job
 # per core, and lint, elaboration and the proofs (light) start beside them.
 # The tests start with the top bench, whose build and cases are the longest
-# path.
-cov_dir=$(cd "$build" && pwd)/cov/dat
+# path. The instrumented benches are built in their own folder, as by make
+# coverage, because a bench binary does not follow the build flags and one
+# left by a plain make test would be reused without coverage.
+cov_build=$(cd "$build" && pwd)/cov
+cov_dir=$cov_build/dat
 rm -rf "$cov_dir"
 mkdir -p "$cov_dir"
 launch test env COVERAGE_DIR="$cov_dir" SEEDS="1 2" make --no-print-directory -j "$jobs" \
-  BUILD="$build" JOBS="$jobs" VL_EXTRA_FLAGS="--coverage-line --coverage-user -DMDT_COVERAGE" test
+  BUILD="$cov_build" JOBS="$jobs" VL_EXTRA_FLAGS="--coverage-line --coverage-user -DMDT_COVERAGE" test
 
 launch lint make --no-print-directory BUILD="$build" lint
 launch elab make --no-print-directory BUILD="$build" elab
@@ -118,7 +121,7 @@ record "synthesis report self-test" "$(status_of syn_report)"
 # Tests, counted one by one, with line and cover-point coverage and two
 # seeds of the random initial state per case
 rc=$(status_of test)
-grep -E '^(PASS|FAIL|XFAIL|XPASS) ' "$build/test.out"
+grep -E '^(PASS|FAIL|XFAIL) ' "$build/test.out"
 tally=$(grep -E '^tests: [0-9]+ passed, [0-9]+ failed' "$build/test.out" | tail -1)
 if [ -z "$tally" ]; then
   tail -30 "$build/test.out"
@@ -136,7 +139,7 @@ fi
 
 # Coverage of the shipped RTL from the same runs
 begin=$(date +%s)
-make --no-print-directory BUILD="$build" COVERAGE_DIR="$cov_dir" COV_RESULTS="$build/results" \
+make --no-print-directory BUILD="$build" COVERAGE_DIR="$cov_dir" COV_RESULTS="$cov_build/results" \
   SEEDS="1 2" coverage-report > "$build/coverage.out" 2>&1
 rc=$?
 echo $(($(date +%s) - begin)) > "$build/coverage.time"
