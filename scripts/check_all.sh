@@ -75,6 +75,7 @@ for target in formal-hst formal-sch formal-pil; do
 done
 launch sdf_model python3 dv/model/sdf_fixed.py --selftest
 launch syn_report python3 dv/tests/syn_report_test.py
+launch runner python3 dv/tests/run_tests_test.py
 launch ram_check make --no-print-directory BUILD="$build" ram-check
 
 launch mutants env MUTANT_JOBS="$jobs" \
@@ -117,6 +118,11 @@ record "transforms model self-check" "$(status_of sdf_model)"
 grep -E '^SELFTEST FAIL' "$build/syn_report.out"
 tail -1 "$build/syn_report.out"
 record "synthesis report self-test" "$(status_of syn_report)"
+
+# Verdicts of the test runner and the coverage report's choice of files
+grep -E '^SELFTEST FAIL' "$build/runner.out"
+tail -1 "$build/runner.out"
+record "test runner self-test" "$(status_of runner)"
 
 # Tests, counted one by one, with line and cover-point coverage and two
 # seeds of the random initial state per case
@@ -163,7 +169,7 @@ fi
 
 # Wall time of each step
 echo "wall time (s):" \
-  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model syn_report test coverage mutants; do
+  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model syn_report runner test coverage mutants; do
       printf '%s %s ' "$name" "$(cat "$build/$name.time" 2> /dev/null || echo '?')"
     done) "check $(($(date +%s) - start))"
 
