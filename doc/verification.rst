@@ -1038,38 +1038,43 @@ Target                    Action
 ``COVERAGE_DIR`` defaults to ``$(BUILD)/cov/dat``. Each case writes
 ``<bench>.<case>.seed<N>.dat`` there for every seed it runs with, and the
 merged file is ``merged.dat`` in the same folder. The instrumented benches
-are built with ``-DMDT_COVERAGE``. The report is written by
-``scripts/coverage_report.py`` and reads the result of every case from
-``COV_RESULTS`` (default ``$(BUILD)/cov/results``, the result folder of the
-instrumented run).
+are built with ``-DMDT_COVERAGE``. ``make check`` builds and runs them in
+``$(BUILD)/cov`` too, because a bench binary does not follow the build
+flags and one left in ``$(BUILD)`` by ``make test`` would be reused without
+coverage. The report is written by ``scripts/coverage_report.py`` and reads
+the result of every case from ``COV_RESULTS`` (default
+``$(BUILD)/cov/results``, the result folder of the instrumented run).
 
 A case writes its coverage file when it reaches its end. A case that passes
 ends through ``$finish``, and Verilator writes the file after it. A case
 with a late failure (section 10) writes the file in ``dv_case_end`` just
-before its ``$fatal``. Every known failure is listed for the latency or for
-the float comparison, so it is expected to reach its end, and then its file
-is merged and its stimulus counted while the case is still reported as a
-known failure. A case that stops earlier writes no file and is not counted,
-and the coverage targets fail for it. This holds for a check that ends the
-case at once, the cycle watchdog, an assertion of a bound checker, a crash
-and the runner's time-out, whether the case is listed as a known failure or
-not. The runner deletes the file of a case before the case starts, so an
+before its ``$fatal``. The report merges the files of the cases that passed
+and of the listed known failures whose result is ``XFAIL``, which the
+runner gives only when the case matched its signature with every seed
+(section 10). The result file of such a case holds the line ``signature
+matched, seeds 1 2``, and the report requires it for exactly the seeds it
+merges. The files of a ``FAIL`` are not merged, even when the case is listed
+and reached its end, and the report names the case as not merged and fails.
+A case that stops before its end writes no file, and a case that passed or
+matched its signature without a file for one of its seeds fails the
+report. The runner deletes the file of a case before the case starts, so an
 older file cannot stand in for it.
 
 The report begins with the cases it merged: the number of coverage files
-and of cases, the seeds, the count of each result, and each case whose
-result is other than a pass, so the listed known failures that were merged
-are named. Both targets fail, with a ``FAIL`` line, when any of the
-following holds:
+and of cases, the seeds, the number of passed cases, of known failures with
+their signature and of failed cases, and each case whose result is other
+than a pass, with its files. Both targets fail, with a ``FAIL`` line, when
+any of the following holds:
 
 - line or branch coverage of the shipped RTL as a whole or of one unit is
   below 90 %,
 - a cover point of ``dv/cover/cover_points.txt`` has a count of 0 or is
   missing from the merged file, unless it is listed in
   ``dv/cover/known_misses.txt`` with its reason,
-- a case has no result, or a case that was run has no coverage file for one
-  of its seeds, listed known failures included,
-- a case failed and is not a listed known failure,
+- a case has no result, or a case that passed or matched its signature has
+  no coverage file for one of its seeds,
+- a case failed, listed as a known failure or not, or an ``XFAIL`` result
+  lacks the matched signature for the seeds of the report,
 - a shipped file has no coverage point and no exclusion, an exclusion
   matches no point, or a line of a coverage file or of the lists cannot be
   parsed.
@@ -1364,3 +1369,37 @@ counted, and the case goes on to its end. There ``dv_case_end`` ends it
 through ``$fatal`` if any was counted, so the case still fails with exit
 status 1, but only after its whole stimulus has run and its coverage file
 has been written (section 8.2).
+
+A case that fails for a known issue (Known Issues document) is listed in
+``dv/known_failures.txt`` with its issue and its signature. The signature
+holds every line that the listed reason prints, each of which must appear
+exactly once: the float figure, the miss classes, the float failure and its
+``TEST FAILED`` line for a CODED range case, and the ``TEST FAILED`` line of
+every frame and the largest latency for ``dark_tail_512``. The lines of
+every listed case are the same with seeds 1 and 2, so one signature holds
+for both. The runner gives every case one of the following results.
+
+====== ====================================================================
+Result Condition
+====== ====================================================================
+PASS   not listed, and with every seed the binary exits with 0, prints
+       ``TEST PASSED`` and never ``TEST FAILED``
+XFAIL  listed, and with every seed the run reaches its case end, prints
+       every signature line exactly once and no other failure line, and
+       the binary exits with 1
+FAIL   every other outcome, a listed case that passes, has no signature or
+       has no binary included
+====== ====================================================================
+
+A failure line holds ``TEST FAILED``, ``CHECK FAILED``, ``%Error``,
+``%Fatal``, an assertion failure, the watchdog, a crash message or the
+runner's time-out. The case end is the ``$fatal`` of ``dv_case_end`` that
+counts exactly the ``TEST FAILED`` lines of the log, followed by the
+``$stop`` line of Verilator at the same source line and its abort line, as
+the last three lines of the log. A check that ends the case at once
+therefore never gives ``XFAIL``. A listed case that passes is reported as
+``FAIL`` with a request to remove its row. ``dv/tests/run_tests_test.py``,
+part of ``make check``, runs the runner on a stand-in bench with a case for
+each of these outcomes, checks which coverage files the report takes and
+checks that every row of the list has a signature with a ``TEST FAILED``
+line.
