@@ -58,12 +58,15 @@ done
 # The instrumented tests and the mutants each get a job server of one job
 # per core, and lint, elaboration and the proofs (light) start beside them.
 # The tests start with the top bench, whose build and cases are the longest
-# path.
-cov_dir=$(cd "$build" && pwd)/cov/dat
+# path. The instrumented benches are built in their own folder, as by make
+# coverage, because a bench binary does not follow the build flags and one
+# left by a plain make test would be reused without coverage.
+cov_build=$(cd "$build" && pwd)/cov
+cov_dir=$cov_build/dat
 rm -rf "$cov_dir"
 mkdir -p "$cov_dir"
 launch test env COVERAGE_DIR="$cov_dir" SEEDS="1 2" make --no-print-directory -j "$jobs" \
-  BUILD="$build" JOBS="$jobs" VL_EXTRA_FLAGS="--coverage-line --coverage-user -DMDT_COVERAGE" test
+  BUILD="$cov_build" JOBS="$jobs" VL_EXTRA_FLAGS="--coverage-line --coverage-user -DMDT_COVERAGE" test
 
 launch lint make --no-print-directory BUILD="$build" lint
 launch elab make --no-print-directory BUILD="$build" elab
@@ -72,6 +75,7 @@ for target in formal-hst formal-sch formal-pil; do
 done
 launch sdf_model python3 dv/model/sdf_fixed.py --selftest
 launch syn_report python3 dv/tests/syn_report_test.py
+launch runner python3 dv/tests/run_tests_test.py
 launch ram_check make --no-print-directory BUILD="$build" ram-check
 
 launch mutants env MUTANT_JOBS="$jobs" \
@@ -115,10 +119,15 @@ grep -E '^SELFTEST FAIL' "$build/syn_report.out"
 tail -1 "$build/syn_report.out"
 record "synthesis report self-test" "$(status_of syn_report)"
 
+# Verdicts of the test runner and the coverage report's choice of files
+grep -E '^SELFTEST FAIL' "$build/runner.out"
+tail -1 "$build/runner.out"
+record "test runner self-test" "$(status_of runner)"
+
 # Tests, counted one by one, with line and cover-point coverage and two
 # seeds of the random initial state per case
 rc=$(status_of test)
-grep -E '^(PASS|FAIL|XFAIL|XPASS) ' "$build/test.out"
+grep -E '^(PASS|FAIL|XFAIL) ' "$build/test.out"
 tally=$(grep -E '^tests: [0-9]+ passed, [0-9]+ failed' "$build/test.out" | tail -1)
 if [ -z "$tally" ]; then
   tail -30 "$build/test.out"
@@ -136,7 +145,7 @@ fi
 
 # Coverage of the shipped RTL from the same runs
 begin=$(date +%s)
-make --no-print-directory BUILD="$build" COVERAGE_DIR="$cov_dir" COV_RESULTS="$build/results" \
+make --no-print-directory BUILD="$build" COVERAGE_DIR="$cov_dir" COV_RESULTS="$cov_build/results" \
   SEEDS="1 2" coverage-report > "$build/coverage.out" 2>&1
 rc=$?
 echo $(($(date +%s) - begin)) > "$build/coverage.time"
@@ -160,7 +169,7 @@ fi
 
 # Wall time of each step
 echo "wall time (s):" \
-  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model syn_report test coverage mutants; do
+  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model syn_report runner test coverage mutants; do
       printf '%s %s ' "$name" "$(cat "$build/$name.time" 2> /dev/null || echo '?')"
     done) "check $(($(date +%s) - start))"
 
