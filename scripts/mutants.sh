@@ -3,8 +3,10 @@
 # mutants.sh : draw and run one-line RTL faults
 # ============================================================================
 # draw UNIT COUNT CLASS : append COUNT rows for UNIT (CLASS control or data)
-# relocate              : follow rows whose line moved, retire rows whose line is gone
-# run BUILD             : run every row of an enabled unit against its bench
+# relocate              : follow rows through moved and edited lines, retire
+#                         rows whose mutated text is gone
+# run BUILD             : run every row of an enabled unit against its bench,
+#                         after a baseline run of the bench on an unmutated copy
 set -u
 table=dv/mutants/table.tsv
 enabled=dv/mutants/enabled_units.txt
@@ -95,18 +97,11 @@ copy_tree() {
   fi
 }
 
-run_one() {
-  local row=$1 build=$2
-  IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
-  local work="$build/mutants/$id"
-  local begin=$SECONDS
-  rm -rf "$work"
-  mkdir -p "$work"
-  copy_tree "$work" "$build"
-  if [ "$(sed -n "${line_no}p" "$work/$file")" != "$old_text" ]; then
-    echo "ERROR $id $file:$line_no line changed since the draw"
-    return
-  fi
+# Row applied to the copy in $1; fails when the line no longer holds the
+# old text
+patch_row() {
+  local work=$1 file=$2 line_no=$3 old_text=$4 new_text=$5
+  [ "$(sed -n "${line_no}p" "$work/$file")" = "$old_text" ] || return 1
   python3 - "$work/$file" "$line_no" "$new_text" << 'PY'
 import sys
 path, line_no, new_text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
@@ -114,97 +109,520 @@ lines = open(path).read().split("\n")
 lines[line_no - 1] = new_text
 open(path, "w").write("\n".join(lines))
 PY
-  if ! make -C "$work" --no-print-directory BUILD=build "bench-${target#test-}" > "$work/build.out" 2>&1; then
-    echo "ERROR $id $unit $file:$line_no mutant does not build"
+}
+
+# ----------------------------------------------------------------------------
+# Baseline: the unit's bench built and run on an unmutated copy
+# ----------------------------------------------------------------------------
+# The folder gets "verdict" (PASS or FAIL with its reason) and "passed",
+# the cases that passed.
+run_base() {
+  local unit=$1 build=$2
+  local work="$build/mutants/base-$unit" begin=$SECONDS built
+  rm -rf "$work"
+  mkdir -p "$work"
+  copy_tree "$work" "$build"
+  if ! make -C "$work" --no-print-directory BUILD=build "bench-$unit" > "$work/build.out" 2>&1; then
+    echo "FAIL bench-$unit does not build on the unmutated copy" > "$work/verdict"
+    : > "$work/passed"
+    echo "BASELINE $unit FAIL bench-$unit does not build ($((SECONDS - begin)) s)"
     return
   fi
-  local built=$SECONDS
-  if STOP_AT_FAIL=1 make -C "$work" --no-print-directory BUILD=build "$target" > "$work/run.out" 2>&1; then
-    echo "SURVIVED $id $unit $file:$line_no ($((built - begin)) s build, $((SECONDS - built)) s run)"
-  elif grep -m1 -E '^FAIL ' "$work/run.out" | grep -q '(time-out'; then
-    # A wall-clock time-out of the runner is no kill, only the testbench's
-    # cycle watchdog is
-    echo "ERROR $id $unit $file:$line_no time-out of the runner, not a kill"
+  built=$SECONDS
+  make -C "$work" --no-print-directory BUILD=build "test-$unit" > "$work/run.out" 2>&1
+  local rc=$? failed
+  awk '$1 == "PASS" { print $2 }' "$work/run.out" > "$work/passed"
+  failed=$(awk '$1 == "FAIL" { printf " %s", $2 }' "$work/run.out")
+  if [ $rc -ne 0 ] || [ -n "$failed" ] || [ ! -s "$work/passed" ]; then
+    echo "FAIL test-$unit fails on the unmutated copy:${failed:- exit status $rc}" > "$work/verdict"
+    echo "BASELINE $unit FAIL${failed:- exit status $rc} ($((built - begin)) s build, $((SECONDS - built)) s run)"
   else
-    killer=$(grep -m1 -E '^FAIL ' "$work/run.out" | awk '{print $2}')
-    echo "KILLED $id $unit $file:$line_no by $killer ($((built - begin)) s build, $((SECONDS - built)) s run)"
+    echo "PASS" > "$work/verdict"
+    echo "BASELINE $unit PASS $(wc -l < "$work/passed") cases ($((built - begin)) s build, $((SECONDS - built)) s run)"
   fi
 }
 
+# ----------------------------------------------------------------------------
+# One mutant
+# ----------------------------------------------------------------------------
+# The folder gets "outcome": error with a reason, survived, time-out,
+# failed with the first failing case, or nocase (the target failed and
+# named no case). A mutant whose baseline has already failed is not run.
+run_one() {
+  local row=$1 build=$2
+  IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
+  local work="$build/mutants/$id" base="$build/mutants/base-$unit"
+  local begin=$SECONDS built
+  rm -rf "$work"
+  mkdir -p "$work"
+  case $(cat "$base/verdict" 2> /dev/null) in
+    FAIL*)
+      echo "error baseline: $(cat "$base/verdict")" > "$work/outcome"
+      return ;;
+  esac
+  copy_tree "$work" "$build"
+  if ! patch_row "$work" "$file" "$line_no" "$old_text" "$new_text"; then
+    echo "error line changed since the draw" > "$work/outcome"
+    echo "ran $id $unit: line changed since the draw"
+    return
+  fi
+  if ! make -C "$work" --no-print-directory BUILD=build "bench-${target#test-}" > "$work/build.out" 2>&1; then
+    echo "error mutant does not build" > "$work/outcome"
+    echo "ran $id $unit: does not build"
+    return
+  fi
+  built=$SECONDS
+  local first outcome
+  if STOP_AT_FAIL=1 make -C "$work" --no-print-directory BUILD=build "$target" > "$work/run.out" 2>&1; then
+    outcome=survived
+  else
+    first=$(grep -m1 -E '^FAIL ' "$work/run.out")
+    case $first in
+      '') outcome=nocase ;;
+      *'(time-out'*) outcome="time-out $(echo "$first" | awk '{print $2}')" ;;
+      *) outcome="failed $(echo "$first" | awk '{print $2}')" ;;
+    esac
+  fi
+  echo "$outcome ($((built - begin)) s build, $((SECONDS - built)) s run)" > "$work/outcome"
+  echo "ran $id $unit: $outcome ($((built - begin)) s build, $((SECONDS - built)) s run)"
+}
+
+# ----------------------------------------------------------------------------
+# Equivalence proof of a waived row on its own mutated copy
+# ----------------------------------------------------------------------------
+# Yosys pairs the nets and registers of the original (gold) and mutated
+# (gate) unit by name. Every paired net of the gate reads the gold value,
+# so both run from the gold state, and an assertion compares each pair.
+# The net assigned on the mutated line is left unpaired. SBY proves the
+# assertions by k-induction from the cycle equiv_warm_up + 1 after reset on,
+# because stages without a reset hold arbitrary data until the first input
+# has passed the pipeline.
+equiv_warm_up=16
+equiv_depth=20
+
+equiv_one() {
+  local row=$1 build=$2
+  IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
+  local work root begin=$SECONDS module wire
+  work=$(cd "$build" && pwd)/mutants/$id
+  root=$(pwd)
+  rm -rf "$work"
+  mkdir -p "$work/gate"
+  copy_tree "$work/gate" "$build"
+  if ! patch_row "$work/gate" "$file" "$line_no" "$old_text" "$new_text"; then
+    echo "error line changed since the draw" > "$work/outcome"
+    return
+  fi
+  module=$(basename "$file" .v)
+  wire=$(echo "$old_text" | sed -nE 's/^\s*(wire|reg|assign)?\s*(signed\s*)?(\[[^]]*\]\s*)?([A-Za-z_][A-Za-z0-9_]*)\s*(<=|=)[^=].*/\4/p')
+  if [ -z "$wire" ]; then
+    echo "error no assigned name found on the line" > "$work/outcome"
+    return
+  fi
+  echo "$wire" > "$work/blacklist"
+
+  # Gold and gate modules, flattened, memories and enables as plain logic
+  local side dir
+  {
+    for side in gold gate; do
+      dir=$root
+      [ "$side" = gate ] && dir=$work/gate
+      echo "read_slang -DMDT_RAM_MODEL -I$dir/rtl/include --top $module $(ls "$dir"/rtl/*.v "$dir"/rtl/common/*.v | tr '\n' ' ')"
+      echo "prep -flatten -top $module"
+      echo "memory_map"
+      echo "opt -fast"
+      echo "dffunmap"
+      echo "opt_clean"
+      echo "rename $module $side"
+      echo "design -stash $side"
+    done
+    echo "design -copy-from gold -as gold gold"
+    echo "design -copy-from gate -as gate gate"
+    echo "equiv_make -blacklist $work/blacklist gold gate equiv"
+    echo "hierarchy -top equiv"
+    echo "write_rtlil $work/equiv.il"
+  } > "$work/equiv.ys"
+  if ! yosys -q -l "$work/equiv.log" "$work/equiv.ys" > /dev/null 2>&1; then
+    echo "error yosys could not pair the designs (equiv.log)" > "$work/outcome"
+    return
+  fi
+
+  # Each $equiv cell becomes an assertion, and its output the gold value
+  python3 - "$work/equiv.il" "$work/equiv_assert.il" << 'PY'
+import re
+import sys
+
+text = open(sys.argv[1]).read()
+wires = []
+
+
+def to_assert(match):
+    ports = dict(re.findall(r"connect \\(\w+) (.*)", match.group(2)))
+    index = len(wires) + 1
+    wires.append(f"  wire \\equiv_same_{index}\n")
+    return (f"  cell $eqx \\equiv_cmp_{index}\n"
+            "    parameter \\A_SIGNED 0\n    parameter \\B_SIGNED 0\n"
+            "    parameter \\A_WIDTH 1\n    parameter \\B_WIDTH 1\n    parameter \\Y_WIDTH 1\n"
+            f"    connect \\A {ports['A']}\n    connect \\B {ports['B']}\n"
+            f"    connect \\Y \\equiv_same_{index}\n  end\n"
+            f"  cell $assert \\equiv_check_{index}\n"
+            f"    connect \\A \\equiv_same_{index}\n    connect \\EN 1'1\n  end\n"
+            f"  connect {ports['Y']} {ports['A']}\n")
+
+
+text = re.sub(r"  cell \$equiv (\S+)\n(.*?)\n  end\n", to_assert, text, flags=re.S)
+if not wires:
+    sys.exit("no paired nets")
+text = text.replace("module \\equiv\n", "module \\equiv\n" + "".join(wires), 1)
+open(sys.argv[2], "w").write(text)
+PY
+  if [ ! -s "$work/equiv_assert.il" ]; then
+    echo "error no paired nets in equiv.il" > "$work/outcome"
+    return
+  fi
+
+  cat > "$work/prove.ys" << YS
+read_rtlil $work/equiv_assert.il
+read_verilog $root/dv/mutants/equiv_top.v
+hierarchy -top equiv_top
+proc
+flatten
+setundef -undriven -anyseq
+chformal -assert -skip $((equiv_warm_up + 1))
+opt_clean
+write_rtlil $work/prove.il
+YS
+  if ! yosys -q -l "$work/prove.log" "$work/prove.ys" > /dev/null 2>&1; then
+    echo "error yosys could not build the proof (prove.log)" > "$work/outcome"
+    return
+  fi
+  cat > "$work/proof.sby" << SBY
+[options]
+mode prove
+depth $equiv_depth
+
+[engines]
+smtbmc yices
+
+[script]
+read_rtlil prove.il
+prep -top equiv_top
+
+[files]
+$work/prove.il
+SBY
+  local pairs result
+  pairs=$(grep -c 'cell \$assert' "$work/equiv_assert.il")
+  sby -f -d "$work/proof" "$work/proof.sby" > "$work/proof.out" 2>&1
+  result=$(grep -oE 'DONE \((PASS|FAIL|UNKNOWN|ERROR|TIMEOUT)' "$work/proof.out" | tail -1 | sed 's/DONE (//')
+  if [ "$result" = PASS ] && grep -q 'successful proof by k-induction' "$work/proof.out"; then
+    echo "proved $pairs nets and registers equal from cycle $((equiv_warm_up + 1)) after reset ($((SECONDS - begin)) s)" > "$work/outcome"
+  else
+    echo "error equivalence proof ${result:-did not finish} ($((SECONDS - begin)) s, proof.out)" > "$work/outcome"
+  fi
+  echo "ran $id $unit: $(cat "$work/outcome")"
+}
+
+# A row of the mutant list: a waived row gets its proof, another row its run
+run_row() {
+  case $1 in
+    BASE$'\t'*) run_base "$(echo "$1" | cut -f2)" "$2"; return ;;
+  esac
+  case $(echo "$1" | cut -f9) in
+    equivalent*) equiv_one "$1" "$2" ;;
+    *) run_one "$1" "$2" ;;
+  esac
+}
+
+# Verdict of a row from its outcome and its unit's baseline. A kill counts
+# only when a case is named, it is no runner time-out, and the same case
+# passed on the unmutated copy. A waived row stands only with its proof.
+judge() {
+  local row=$1 build=$2
+  IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
+  local where="$id $unit $file:$line_no" outcome word rest killer
+  outcome=$(cat "$build/mutants/$id/outcome" 2> /dev/null)
+  case $status in
+    equivalent*) ;;
+    *)
+      local verdict
+      verdict=$(cat "$build/mutants/base-$unit/verdict" 2> /dev/null)
+      if [ "$verdict" != PASS ]; then
+        echo "ERROR $where baseline: ${verdict:-no baseline run}"
+        return
+      fi ;;
+  esac
+  word=${outcome%% *}
+  rest=${outcome#* }
+  case $word in
+    proved) echo "WAIVED $where proved equivalent: $rest" ;;
+    survived) echo "SURVIVED $where $rest" ;;
+    error) echo "ERROR $where $rest" ;;
+    time-out) echo "ERROR $where time-out of the runner in ${rest%% *}, not a kill" ;;
+    nocase) echo "ERROR $where test target failed without a failing case, not a kill" ;;
+    failed)
+      killer=${rest%% *}
+      if [ -z "$killer" ]; then
+        echo "ERROR $where failing case not named, not a kill"
+      elif ! grep -qxF -- "$killer" "$build/mutants/base-$unit/passed"; then
+        echo "ERROR $where $killer failed, but it did not pass on the unmutated copy"
+      else
+        echo "KILLED $where by $killer ${rest#* }"
+      fi ;;
+    *) echo "ERROR $where no outcome (the run was cut)" ;;
+  esac
+}
+
 run() {
-  local build=$1
+  local build=$1 jobs=${MUTANT_JOBS:-$(nproc)}
   mkdir -p "$build/mutants"
   [ -f "$table" ] || { echo "no mutant table"; echo "mutants: 0 killed, 1 survived"; exit 1; }
-  export -f copy_tree run_one
-  # Rows with a status (equivalent or retired) are reported, not run
-  grep -v '^#' "$table" | while IFS= read -r row; do
+  export -f copy_tree patch_row run_base run_one equiv_one run_row
+  export equiv_warm_up equiv_depth
+
+  # Retired rows are listed, not run; waived rows get their proof
+  local retired=0 row unit status
+  : > "$build/mutants/waived.tsv"
+  : > "$build/mutants/selected.tsv"
+  while IFS= read -r row; do
     unit=$(echo "$row" | cut -f2)
     status=$(echo "$row" | cut -f9)
     grep -qx "$unit" "$enabled" 2> /dev/null || continue
     case $status in
-      equivalent*) echo "WAIVED $(echo "$row" | cut -f1) $unit $status" >&2 ;;
-      retired*) echo "RETIRED $(echo "$row" | cut -f1) $unit $status" >&2 ;;
-      *) echo "$row" ;;
+      equivalent*) echo "$row" >> "$build/mutants/waived.tsv" ;;
+      retired*) echo "RETIRED $(echo "$row" | cut -f1) $unit $status"; retired=$((retired + 1)) ;;
+      *) echo "$row" >> "$build/mutants/selected.tsv" ;;
     esac
-  done > "$build/mutants/selected.tsv"
+  done < <(grep -v '^#' "$table")
   : > "$build/mutants/results.txt"
+
   # Units with the slowest bench build and cases start first
-  local unit
   for unit in $slow_units; do
     awk -F'\t' -v unit="$unit" '$2 == unit' "$build/mutants/selected.tsv"
   done > "$build/mutants/ordered.tsv"
   awk -F'\t' -v units=" $slow_units " 'index(units, " " $2 " ") == 0' \
     "$build/mutants/selected.tsv" >> "$build/mutants/ordered.tsv"
-  while IFS= read -r row; do
+
+  # One queue: the proofs, then per unit its baseline ahead of its mutants.
+  # Rows are judged after the queue, so a mutant need not wait for its
+  # baseline.
+  {
+    cat "$build/mutants/waived.tsv"
+    awk -F'\t' '!seen[$2]++ { print "BASE\t" $2 } { print }' "$build/mutants/ordered.tsv"
+  } | while IFS= read -r row; do
     printf '%s\0' "$row"
-  done < "$build/mutants/ordered.tsv" |
-    xargs -0 -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_one "$1" "$2"' _ {} "$build" |
-    tee -a "$build/mutants/results.txt"
-  local killed survived errors
+  done | xargs -0 -P "$jobs" -I{} bash -c 'run_row "$1" "$2"' _ {} "$build" |
+    tee "$build/mutants/progress.txt"
+  grep '^BASELINE' "$build/mutants/progress.txt" >> "$build/mutants/results.txt"
+  cat "$build/mutants/waived.tsv" "$build/mutants/selected.tsv" | while IFS= read -r row; do
+    judge "$row" "$build"
+  done | tee -a "$build/mutants/results.txt"
+
+  local killed survived errors waived
   killed=$(grep -c '^KILLED' "$build/mutants/results.txt")
   survived=$(grep -c '^SURVIVED' "$build/mutants/results.txt")
   errors=$(grep -c '^ERROR' "$build/mutants/results.txt")
-  echo "mutants: $killed killed, $((survived + errors)) survived ($errors could not run)"
+  waived=$(grep -c '^WAIVED' "$build/mutants/results.txt")
+  echo "mutants: $killed killed, $((survived + errors)) survived ($errors could not run), $waived waived, $retired retired"
   [ $((survived + errors)) -eq 0 ]
 }
 
-# Rows whose line moved get the new file and line where the old text is
-# found exactly once among the unit's files; rows whose text is gone are
-# retired, as the table's rule allows
+# ----------------------------------------------------------------------------
+# Relocate: rows follow their lines through later edits
+# ----------------------------------------------------------------------------
+# A row whose line moved gets its new line number. A row whose line was
+# edited but still holds the mutated text (the changed tokens and their
+# neighbours) is rewritten onto the edited line. A row is retired only when
+# the mutated text is gone from the unit's files; an ambiguous row is left
+# as it is and fails the step.
 relocate() {
-  local tmp
-  tmp=$(mktemp)
-  while IFS= read -r row; do
-    case $row in
-      \#*) printf '%s\n' "$row" >> "$tmp"; continue ;;
-    esac
-    IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
-    case $status in
-      retired*) printf '%s\n' "$row" >> "$tmp"; continue ;;
-    esac
-    if [ "$(sed -n "${line_no}p" "$file" 2> /dev/null)" = "$old_text" ]; then
-      printf '%s\n' "$row" >> "$tmp"
-      continue
-    fi
-    hits=$(for f in $(unit_files "$unit"); do
-      grep -nFx -- "$old_text" "$f" | sed "s|^|$f:|"
-    done)
-    count=$(printf '%s' "$hits" | grep -c .)
-    if [ "$count" -eq 1 ]; then
-      new_file=${hits%%:*}
-      rest=${hits#*:}
-      new_line=${rest%%:*}
-      echo "MOVED $id $file:$line_no -> $new_file:$new_line" >&2
-      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s' "$id" "$unit" "$class" "$new_file" "$new_line" \
-        "$old_text" "$new_text" "$target" >> "$tmp"
-      if [ -n "$status" ]; then printf '\t%s\n' "$status" >> "$tmp"; else printf '\n' >> "$tmp"; fi
-    else
-      echo "RETIRED $id $file:$line_no ($count matches)" >&2
-      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line_no" \
-        "$old_text" "$new_text" "$target" "retired: line rewritten by a later change" >> "$tmp"
-    fi
-  done < "$table"
-  mv "$tmp" "$table"
+  local map unit file
+  map=$(mktemp)
+  for unit in $(grep -v '^#' "$table" | cut -f2 | sort -u); do
+    for file in $(unit_files "$unit"); do
+      printf '%s\t%s\n' "$unit" "$file"
+    done
+  done > "$map"
+  python3 - "$table" "$map" << 'PY'
+import re
+import sys
+
+table, file_map = sys.argv[1], sys.argv[2]
+
+# Verilog tokens: sized literals, names, numbers, multi-character operators
+TOKEN = re.compile(
+    r"\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|\$?[A-Za-z_][A-Za-z0-9_$]*|\d[\d_]*"
+    r"|<<<|>>>|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|\*\*|~&|~\||~\^|\^~|\S")
+
+
+NAME = re.compile(r"\$?[A-Za-z_][A-Za-z0-9_$]*")
+
+
+def tokens(text):
+    return [(m.group(), m.start(), m.end()) for m in TOKEN.finditer(text)]
+
+
+unit_files = {}
+for entry in open(file_map):
+    unit, path = entry.rstrip("\n").split("\t")
+    unit_files.setdefault(unit, []).append(path)
+
+sources = {}
+
+
+def lines_of(path):
+    if path not in sources:
+        try:
+            sources[path] = open(path).read().split("\n")
+        except OSError:
+            sources[path] = []
+    return sources[path]
+
+
+def changed_tokens(old, new):
+    """Tokens of old that the row changes and the text that replaces them."""
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while (suffix < min(len(old), len(new)) - prefix
+           and old[len(old) - 1 - suffix] == new[len(new) - 1 - suffix]):
+        suffix += 1
+    toks = tokens(old)
+    end = len(old) - suffix
+    hit = [i for i, (_, s, e) in enumerate(toks) if s < end and e > prefix]
+    if not hit:
+        # pure insertion: the token in front of it
+        hit = [max([i for i, (_, s, _e) in enumerate(toks) if s <= prefix] or [0])]
+    first, last = hit[0], hit[-1]
+    start, stop = toks[first][1], toks[last][2]
+    return toks, first, last, new[start:len(new) - (len(old) - stop)]
+
+
+def places_of(unit, pattern, offset):
+    places = []
+    for path in unit_files.get(unit, []):
+        for number, text in enumerate(lines_of(path), 1):
+            if text.lstrip().startswith("//"):
+                continue
+            line_toks = tokens(text)
+            line_names = [t[0] for t in line_toks]
+            for i in range(len(line_names) - len(pattern) + 1):
+                if line_names[i:i + len(pattern)] == pattern:
+                    places.append((path, number, text, line_toks, i + offset))
+    return places
+
+
+def find_site(unit, toks, first, last):
+    """Places of the mutated text: the changed tokens with n neighbours
+    (split in any way between the two sides), for the smallest n that gives
+    exactly one place. No place for n = 2 means the text is gone, several
+    places mean the row is ambiguous."""
+    names = [t[0] for t in toks]
+    found = []
+    for n in range(2, len(toks) + 1):
+        unique, several = set(), []
+        splits = sorted(range(n + 1), key=lambda left: abs(2 * left - n))
+        windows = {(max(0, first - left), min(len(toks), last + 1 + n - left)) for left in splits}
+        # A window of brackets and numbers alone matches unrelated lines
+        windows = {(low, high) for low, high in windows
+                   if any(NAME.fullmatch(names[i]) for i in range(low, high) if not first <= i <= last)}
+        if not windows:
+            continue
+        for low, high in windows:
+            places = places_of(unit, names[low:high], first - low)
+            if len(places) == 1:
+                unique.add(places[0][:2])
+                hit = places
+            elif places:
+                several = places
+        if len(unique) == 1:
+            return hit
+        if len(unique) > 1:
+            return several or hit + hit
+        if not several:
+            return found
+        found = several
+    return found
+
+
+out = []
+moved = rewritten = retired_now = unresolved = kept = 0
+retired_rows = []
+for row in open(table).read().split("\n"):
+    if row == "" or row.startswith("#"):
+        out.append(row)
+        continue
+    fields = row.split("\t")
+    ident, unit, _cls, path, number, old, new, _target = fields[:8]
+    status = fields[8] if len(fields) > 8 else ""
+    number = int(number)
+    toks, first, last, replacement = changed_tokens(old, new)
+
+    if status.startswith("retired"):
+        places = find_site(unit, toks, first, last)
+        still = ""
+        if len(places) == 1:
+            still = f", mutated text still at {places[0][0]}:{places[0][1]}"
+        elif places:
+            still = f", mutated text at {len(places)} places, none of them unique"
+        retired_rows.append(f"{ident} {path}:{number} {status}{still}")
+        out.append(row)
+        continue
+
+    current = lines_of(path)
+    if number <= len(current) and current[number - 1] == old:
+        kept += 1
+        out.append(row)
+        continue
+
+    exact = [(p, n) for p in unit_files.get(unit, [])
+             for n, text in enumerate(lines_of(p), 1) if text == old]
+    if len(exact) == 1:
+        fields[3], fields[4] = exact[0][0], str(exact[0][1])
+        print(f"MOVED {ident} {path}:{number} -> {fields[3]}:{fields[4]}")
+        moved += 1
+        out.append("\t".join(fields))
+        continue
+
+    places = find_site(unit, toks, first, last) if len(exact) == 0 else exact
+    if len(places) == 1:
+        place_path, place_number, text, line_toks, at = places[0]
+        start = line_toks[at][1]
+        stop = line_toks[at + last - first][2]
+        fields[3], fields[4] = place_path, str(place_number)
+        fields[5], fields[6] = text, text[:start] + replacement + text[stop:]
+        print(f"REWRITTEN {ident} {path}:{number} -> {place_path}:{place_number}, line edited, mutation kept")
+        print(f"  old {fields[5].strip()}")
+        print(f"  new {fields[6].strip()}")
+        if status:
+            print(f"  {ident} keeps its status, which was given for the old line: {status}")
+        rewritten += 1
+        out.append("\t".join(fields))
+    elif not places:
+        fields = fields[:8] + ["retired: mutated text gone from the unit's files"]
+        print(f"RETIRED {ident} {path}:{number} mutated text gone from the unit's files")
+        retired_now += 1
+        retired_rows.append(f"{ident} {path}:{number} {fields[8]}")
+        out.append("\t".join(fields))
+    else:
+        where = ", ".join(f"{p[0]}:{p[1]}" for p in places)
+        print(f"UNRESOLVED {ident} {path}:{number} mutated text found at {where}, row left as it is")
+        unresolved += 1
+        out.append(row)
+
+open(table, "w").write("\n".join(out))
+if retired_rows:
+    print("retired rows, never run:")
+for entry in retired_rows:
+    print(f"  {entry}")
+print(f"relocate: {kept} in place, {moved} moved, {rewritten} rewritten, "
+      f"{retired_now} retired now, {len(retired_rows)} retired in all, {unresolved} unresolved")
+sys.exit(1 if unresolved else 0)
+PY
+  local rc=$?
+  rm -f "$map"
+  return $rc
 }
 
 case ${1:-} in
