@@ -1213,20 +1213,48 @@ row is a one-line fault of the RTL, given by file, line, old text and new
 text, with the unit bench that must catch it. ``make mutants``
 (``scripts/mutants.sh``) applies each row to its own copy of the source
 tree, never to the product, builds the bench of the row's unit on the copy
-and runs its cases until one fails. A row counts as killed when a case
-fails. A copy whose line no longer holds the old text, or that does not
-build, is counted as not killed. Only the units of
+and runs its cases until one fails. Only the units of
 ``dv/mutants/enabled_units.txt`` run, which are every unit with a row.
 
-The table has 35 rows, of which 30 are active and 5 retired. Of the active
-rows 29 run. M16 is waived as equivalent, because ``make formal-pil``
-proves that the pile-up unit saturates only on live bins, so the fault of
-the live term cannot change an output (Lane Front datasheet, section 3.1).
-A row is retired when its line is gone from the RTL, and it stays in the
-table with its reason. M17 and M18 were retired when the unused product
-bits of ``mdt_pil`` were sliced off, and M28, M29 and M30 (``mdt_pk_thr``
-and ``mdt_pk``) when a later change rewrote their lines. The following
-table gives the rows per unit.
+Each unit with a row to run also gets a baseline. Its bench is built on an
+unmutated copy and every case of its test target runs once, with the same
+seed as the mutant runs. The baseline and the mutants share one job queue,
+and every row is judged after the queue. The following table gives the
+result of a row.
+
+============ ===========================================================
+Result       Condition
+============ ===========================================================
+KILLED       the first failing case is named, it failed by the testbench
+             and not by the runner's wall-clock time-out, and it passed
+             in the baseline
+SURVIVED     every case passes on the mutated copy
+WAIVED       the row is marked equivalent and its equivalence proof
+             passes (section 8.5.2)
+ERROR        the baseline of the unit failed or did not run, the copy's
+             line no longer holds the old text, the mutant does not
+             build, the test target failed without naming a case, the
+             failing case did not pass in the baseline, the runner timed
+             out, or the equivalence proof did not pass
+RETIRED      the row is kept in the table with its reason and never runs
+============ ===========================================================
+
+A baseline that fails turns every row of its unit into ERROR, also a row
+whose mutant made a case fail, and mutants that have not started yet are
+skipped. ``make mutants`` fails when any row is SURVIVED or ERROR.
+
+The runner stops a case at its wall-clock time-out (``TEST_TIMEOUT``,
+1,200 s) and reports it as ``FAIL`` with the word time-out, also when the
+case is listed as a known failure. Up to commit 06b1ab9 the script counted
+such a row as killed. Before the baseline was added, any failure of the
+test target counted as a kill, including a case that already failed on the
+unmutated tree and a failing make that named no case.
+
+8.5.1 Rows
+~~~~~~~~~~
+
+The table has 35 rows, of which 31 are active and 4 retired. Of the active
+rows 30 run and M16 is waived. The following table gives the rows per unit.
 
 ====== ==== ====== ======= =======
 Unit   Rows Run    Waived  Retired
@@ -1236,23 +1264,106 @@ seq    3    3      0       0
 sch    3    3      0       0
 reg    3    3      0       0
 wr     3    3      0       0
-pil    5    2      1       2
+pil    5    3      1       1
 fir    3    3      0       0
 sdf    3    3      0       0
 hst    3    3      0       0
 pk     6    3      0       3
-total  35   29     1       5
+total  35   30     1       4
 ====== ==== ====== ======= =======
 
-The last full runs of ``make mutants`` were part of ``.ci/run`` on fresh
-clones of commits 9f2f404 and de7554b. Each gave 29 killed and 1 waived
-(M16). The README gives the figure of the last run.
+``scripts/mutants.sh relocate`` keeps the table on the RTL after an edit.
+A row whose line moved gets its new line number. A row whose line was
+edited, but still holds the mutated text, is rewritten onto the edited
+line, with the fault applied to the same tokens. The mutated text is the
+changed tokens with their neighbours, as many as are needed to find exactly
+one line among the unit's files. A row is retired only when the changed
+tokens with two neighbours are found on no line. A row whose mutated text
+is found on several lines stays as it is and fails the step, and
+``make mutants`` then reports it as ERROR until it is resolved by hand.
+The step prints every moved, rewritten and retired row and lists all
+retired rows.
 
-The runner stops a case at its wall-clock time-out (``TEST_TIMEOUT``,
-1,200 s) and reports it as ``FAIL`` with the word time-out, also when the
-case is listed as a known failure. ``scripts/mutants.sh`` counts a row
-whose first failing case ended that way as a row that could not run, never
-as a kill. Up to commit 06b1ab9 the script counted such a row as killed.
+M18 was retired when the rounding of ``mdt_pil`` was rewritten, and M28,
+M29 and M30 (``mdt_pk_thr`` and ``mdt_pk``) when their signals were renamed
+and moved. No line holds their mutated text. M17 had been retired with the
+slicing of the unused product bits of ``mdt_pil``, although its mutated
+text was still in the file. It now follows its edited line and runs.
+
+8.5.2 Equivalent Mutant M16
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M16 turns the ``&&`` after ``pil_fp_s15`` in the live term of ``mdt_pil``
+into ``||``. The live term is read only where the ASAT flag is set, and
+there only together with ``pil_csat_s15``. Saturation occurs only on live
+bins (Lane Front datasheet, section 3.1), so the fault cannot change the
+flag once data has reached stage 15.
+
+``make mutants`` proves this on the mutated copy of the row, so the proof
+follows the table. Yosys reads the original and the mutated unit, flattens
+both, and pairs their nets and registers by name with ``equiv_make``. The
+net assigned on the mutated line (``pil_live_s15``) is not paired. Every
+paired net of the mutated unit reads the original's value, so both units
+run from the same reachable state, and an assertion compares each pair.
+The wrapper ``dv/mutants/equiv_top.v`` resets the unit in the first cycle
+and leaves every other input free. SBY proves all 5,047 assertions by
+k-induction at depth 20 (``smtbmc`` with Yices) from the 17th cycle after
+reset on. The proof took 213 s on one core in the run of section 8.5.3.
+The same flow applied to M32, which is not equivalent, fails in the 17th
+cycle after reset.
+
+The first 16 cycles after reset are not compared, because stages without
+a reset still hold arbitrary data. In that window the mutant can set ASAT
+in ``pil_sb`` while ``pil_valid`` is low, and the proof's base case shows
+this in the first cycle after reset. The waiver therefore also rests on two
+facts that the proof does not check. Samples inside a lane are
+valid-qualified (Microarchitecture, section 3), so the next unit does not
+use ``pil_sb`` while ``pil_valid`` is low. The ASAT bit of ``pil_sb`` is not
+read inside ``mdt_pil``, whose background stage reads other sideband bits,
+so a difference in that window cannot reach a later cycle.
+
+The assertion on a hand-copied mutated live term in the formal bench of
+``make formal-pil`` is no longer the evidence of the waiver.
+
+eqy was not tried. Its partitions take their matched inputs as free, so it
+would have to show the ASAT flag equal for any state of stage 15, which is
+false. The equivalence holds only on reachable states.
+
+8.5.3 Results
+~~~~~~~~~~~~~
+
+A full run of ``make mutants`` with two jobs (``MUTANT_JOBS=2``,
+``JOBS=1``) on a shared machine gave 30 killed, 1 waived (M16, proved) and
+4 retired, with every baseline passing. The following table gives the
+baseline of each unit, with its cases and times, and the killing cases.
+
+====== ====== ========== ======== ==========================================
+Unit   Cases  Build (s)  Run (s)  Killing cases
+====== ====== ========== ======== ==========================================
+pk     33     133        76       pk.random_256 (M33), pk.double (M34),
+                                  pk.single (M35)
+pil    14     128        15       pil.sweep (M17, M31, M32)
+sdf    15     93         28       sdf.ffw (M22, M23, M24)
+tdc    11     66         5        tdc.first_photon (M01, M02),
+                                  tdc.gating (M03)
+seq    11     45         1        seq.timeout (M04), seq.period (M05, M06)
+sch    13     55         2        sch.pingpong (M07, M08, M09)
+reg    15     56         1        reg.legal (M10, M11, M12)
+wr     9      43         0        wr.wrap4k (M13), wr.basic (M14),
+                                  wr.both_lanes (M15)
+fir    9      87         0        fir.random (M19, M20, M21)
+hst    10     52         7        hst.one_bin (M25), hst.alt_words (M26),
+                                  hst.sweep (M27)
+====== ====== ========== ======== ==========================================
+
+The run took 28 min 19 s. The script without the baseline took 18 min
+49 s for the 29 rows it ran, in a run right after on the same machine,
+whose load varied. Of the 3,378 s of job time of the new run the baselines
+took 893 s, of which 758 s were bench builds, the 30 mutants 2,272 s and
+the proof of M16 213 s. The baselines therefore add about 40 % to the run
+time, and M17 and the proof of M16 about 10 %. Running only the killing
+cases in the baselines would save at most their 135 s of cases, so every
+case runs.
 
 9 Open Points
 =============
