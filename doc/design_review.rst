@@ -163,7 +163,8 @@ C-4   Back-to-back events of one channel on         spec         The specificati
 
 The following table lists faults of the RTL, the testbench and the
 constraints found after every unit ran at the top level, two of them by the
-first layout runs. Each is tied to the test or run that shows it.
+first layout runs and CR-8 to CR-19 by a line-by-line reading of the RTL
+and the testbench against the specification. Each is tied to the test or run that shows it.
 
 ===== ============================================= ============ =========================================== ==============================================================
 Id    Failing case                                  Severity     Fix                                         Test or run
@@ -190,4 +191,44 @@ CR-6  The layout of ``mdt_reg`` missed setup on the timing       Unit inputs dri
 CR-7  Global routing of ``mdt_wr`` overflowed in    layout       Test inputs (and in the two-port wrapper    ``make pnr`` of ``mdt_wr`` (third run through detailed routing, not finished), ``make ram-check``
       the channels in front of the SRAM pin edges,               the masks and the unused port-B inputs)     (Layout document, section 4)
       on one tie net per constant macro pin                      are driven by one register per pin group
+CR-8  A write with PSTRB = 0 to RING_BASE or        spec         A write with no byte strobe is no write, on ``reg.strb_zero``
+      RING_SIZE cleared RING_TAIL and RING_HEAD     mismatch     every writable register
+      while idle and got PSLVERR while running
+CR-9  A RING_HEAD read right after an accepted ring spec         RING_HEAD reads 0 in the cycle of the clear ``reg.back_to_back``
+      write returned the old head, and              mismatch     pulse, and RUNNING shows the state after
+      STATUS.RUNNING lagged an accepted RUN or STOP              the next edge
+      by one transfer
+CR-10 TPL_DATA accepted a sign-extended sample that spec gap     The specification allows a zero- or sign-   ``reg.tpl_sign``, ``reg.legal``
+      the specification called illegal                           extended 16-bit sample (Interface
+                                                                 Specification, section 10)
+CR-11 The specification gave the record FIFO as 65  spec gap     Interface Specification, section 8, gives   none: specification only, no test measures the depth
+      records, while the writer holds 128 and a                  the depths and the drop rule of the RTL
+      4-record queue per lane
+CR-12 The CODED lag limit used N - L, which wraps   data         The limit is tested as k + L <= N           ``pk.long_len``
+      when L is above N, so every lag passed        corruption
+                                                    (latent, L
+                                                    <= N in the
+                                                    lane)
+CR-13 The scheduler's feeder indexed the counts as  robustness   Counts are indexed by buffer times NC plus  ``make elab``, ``sch.*``; the stops were shown by probes
+      if there were 16 channels, and lane dealing   (other       channel; other lane or channel counts stop  outside the suite
+      needs a power-of-two lane count               parameters)  elaboration
+CR-14 A RAM shape deeper than the largest macro     robustness   Such a shape stops elaboration in both      ``make ram-check`` for the shipped shapes; the stop was shown
+      dropped address bits in the macro build       (other       builds                                      by a probe outside the suite
+                                                    parameters)
+CR-15 A twiddle table width that was not generated  robustness   The generator writes a branch that stops    the generator reproduces the committed table
+      gave zeros after synthesis                    (other       elaboration
+                                                    parameters)
+CR-16 The known-failure list accepted any failure   testbench    A listed case is a known failure only with  ``dv/tests/run_tests_test.py`` (part of ``make check``)
+      of a listed case, even a missing bench binary              the failure lines of its row and no other
+                                                                 failure
+CR-17 A mutant counted as killed without a run of   testbench    Each unit runs its cases on an unmutated    ``make mutants`` (Verification Plan, section 8.5)
+      the unmutated unit                                         copy first, and a kill needs a case that
+                                                                 passed there
+CR-18 CODED latency was never enforced, the fire    testbench    CODED latency cases with a quiet memory,    ``make top-latency``, ``top.coded_short``,
+      count rounded down, irq low was never checked              exact fire count, irq low after clearing,   ``top.coded_mask_2048_multi``, ``make test-sdf``
+      and a transforms replay of no sample passed                replay fails on no sample
+CR-19 The unit benches drew their stimulus from the testbench    Each case is seeded from a hash of its name ``make test-fir``, ``test-pil``, ``test-reg``, ``test-wr``,
+      length of the case name, so cases of equal                 and the simulator seed; this found a fir    ``SEEDS="1 2"``
+      name length had equal stimulus and the seed                bench tap draw above the 12-bit range,
+      changed nothing                                            which was fixed
 ===== ============================================= ============ =========================================== ==============================================================

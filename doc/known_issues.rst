@@ -170,3 +170,15 @@ that are not failures of a stated target.
   of its port, and ``mdt_sch`` issues no job shorter than 256 samples.
   Only the simulation checks ``a_start_idle`` and ``a_bounded`` of the
   transform checker guard it.
+- The top-level APB driver leaves at least one idle cycle between
+  transfers, so a read right after a RING_BASE, RING_SIZE, RUN or STOP
+  write is checked by the register bench (``reg.back_to_back``) and not at
+  the top level.
+- The equivalence proof of the waived mutant M16 compares the unit with
+  its mutated copy from the 17th cycle after reset. Before that cycle the
+  stages without a reset hold random values, and the waiver rests on the
+  lane using samples only when they are valid (Verification Plan, section
+  8.5.2).
+- A known failure passes only with the exact failure lines of its row, so
+  a bench or model change that moves a listed figure, better or worse,
+  makes the case fail until its row is updated.
