@@ -61,7 +61,8 @@ and SciPy are used by the float models.
 
 Test command: `make check`, which runs `make lint`, `make elab`, the three
 proofs of `make formal`, the self-check of the bit-exact transforms model,
-the self-test of the synthesis area report, `make ram-check`,
+the self-tests of the synthesis area report and of the test runner's
+verdicts, `make ram-check`,
 every test case with two seeds of the random initial state and with line and
 cover-point coverage, `make coverage-report` and `make mutants`, and ends
 with a line `N passed, N failed`. `.ci/run` installs the Python packages and
@@ -71,16 +72,12 @@ with one job per core as `nproc` reports, next to lint, elaboration and the
 proofs. On an otherwise idle 8-core machine, `.ci/run` on a fresh clone of
 commit 331ad69 took 26 minutes (1,550 s) and ended with 265 passed, 0
 failed; the aim is half an hour. The last run, on a fresh clone of commit
-9f2f404, shared the machine with eight other simulations and took 62
-minutes (3,720 s). It ended with 277 passed and 2 failed, the eleven listed
-known failures reported and not counted. Both failures were
-`lmodel.peak_rules`, whose driver called the float model's detection
-function after its return value had changed, and the coverage report that
-lacked that case's file. Commit e38bb97 restores the function's return
-value, and `lmodel.peak_rules`, `lmodel.peak_coded`, `lmodel.peak_pulse`
-and `dvself.float_model` then passed on their own. `.ci/run` on a fresh
-clone of commit de7554b, with the machine otherwise idle, took 32 minutes
-(1,925 s) and ended with 279 passed, 0 failed.
+1205d3a, shared the machine with a whole-design synthesis and eight layout
+runs at the lowest scheduling priority. It took 41 minutes (2,448 s), of
+which the instrumented tests took 2,427 s and the mutants 1,018 s side by
+side, and ended with 286 passed, 0 failed, the eleven listed known failures
+reported with their matched failure lines and not counted. Later commits
+change documents only.
 
 | Target | What it does |
 |---|---|
@@ -88,7 +85,7 @@ clone of commit de7554b, with the machine otherwise idle, took 32 minutes
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level case; `make test-<bench>` runs one bench; `SEEDS="1 2"` runs each case with several seeds |
 | `make coverage` | every case built with Verilator line and user coverage, merged and reported per unit, the listed known failures included (they run to their end before they fail); the report names the cases merged and fails below 90 % of lines or branches, on a cover point not hit, or when a case that was run left no coverage file |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt` |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt`, each applied to a copy, after one run of each unit's cases on an unmutated copy; a kill needs a case that passed there |
 | `make formal` | SymbiYosys proofs of the increment merge, of buffer ownership and template reads, and of the pile-up saturation invariants (`make formal-hst`, `make formal-sch`, `make formal-pil`) |
 | `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
 | `make top-latency` | latency of every frame of the latency cases |
@@ -112,8 +109,8 @@ listed in the known-issues document.
 | Pile-up output against float64 | 2 LSB | 1.027 LSB worst over the 354,736 live bins compared at the unit outputs; 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (seed 1, commit 06b1ab9) | `make run-pil.sweep` (part of `make test-pil`) |
 | Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none | `make test-hst`, `make run-top.rate_burst` |
 | Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips, 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %) and 99.5 % with chips of random height; every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
-| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines, 99.7 % of branches, every cover point hit (commit 9f2f404, whose report failed only on the missing file of `lmodel.peak_rules`; the eleven listed known failures wrote no coverage file then and are not in these figures) | `make check` (instrumented runs, then `make coverage-report`) |
-| Mutants, 30 one-line faults | each killed, at most two waived | 29 killed, 1 waived as proved equivalent (commit 9f2f404) | `make mutants` |
+| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines (1,856 of 1,865), 99.8 % of branches (1,227 of 1,230), every cover point hit, from 506 coverage files of 253 cases, the eleven listed known failures included with their matched failure lines (`.ci/run` on a fresh clone of commit 1205d3a) | `make check` (instrumented runs, then `make coverage-report`) |
+| Mutants, 31 one-line faults (deliberate test bugs) | each killed, at most two waived | 30 killed, each by a case that passed on the unmutated unit, 1 waived as proved equivalent on its mutated copy (`.ci/run` on a fresh clone of commit 1205d3a) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 838,168 cells, 20.66 mm2 with 7.82 mm2 of SRAM macros (commit ee5c25d) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns | 3.695 ns slow corner, 9.014 ns fast corner; worst port path 1.822 ns (penable to pslverr), commit ee5c25d | `make sta` |
 | Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch`, `mdt_pil`, the plan engine block `sdf_plan` and the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl` met (worst setup 0.170 ns, worst hold 0.088 ns; `mdt_sch` and `mdt_pil` on RTL that has changed since); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), and its third run with pin-group registers on the macro pins (commit 9207286) routed globally without overflow and in detail without a violation but has no final report; `mdt_reg` missed in its first two runs (-0.143 ns, then -0.432 ns on the `pslverr` through path), and its third run with the flop-input class of the unit SDC (commit b27288e) reached -0.009 ns after global routing and has no final report; `mdt_tdc` and `mdt_fir` runs ended in detailed routing; `mdt_xsp`, `mdt_hst`, `mdt_pk` and nine transform blocks not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
