@@ -141,6 +141,12 @@ change of section 4.1 leaves every result unchanged.
 outside the per-landing CI. Icarus ran at about 5 cycles a second on
 this netlist after loading it.
 
+``make gls`` on the netlist of commit ee5c25d (838,168 cells, with the
+pin-group registers of the SRAM wrappers) ended with 2 passed, 0 failed.
+The reset check passed and both frames gave every record and the frame
+record bit-exact. It took 2,800 s of wall time on the shared machine. Only
+the end figures of this run were kept.
+
 4.1 Unknowns from the Feedback Memories
 ---------------------------------------
 

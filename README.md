@@ -114,7 +114,7 @@ listed in the known-issues document.
 | Synthesis, IHP SG13G2 | none | 838,168 cells, 20.66 mm2 with 7.82 mm2 of SRAM macros (commit ee5c25d) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns | 3.695 ns slow corner, 9.014 ns fast corner; worst port path 1.822 ns (penable to pslverr), commit ee5c25d | `make sta` |
 | Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch`, `mdt_pil`, the plan engine block `sdf_plan` and the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl` met (worst setup 0.170 ns, worst hold 0.088 ns; `mdt_sch` and `mdt_pil` on RTL that has changed since); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), and its third run with pin-group registers on the macro pins (commit 9207286) routed globally without overflow and in detail without a violation but has no final report; `mdt_reg` missed in its first two runs (-0.143 ns, then -0.432 ns on the `pslverr` through path), and its third run with the flop-input class of the unit SDC (commit b27288e) reached -0.009 ns after global routing and has no final report; `mdt_tdc` and `mdt_fir` runs ended in detailed routing; `mdt_xsp`, `mdt_hst`, `mdt_pk` and nine transform blocks not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
-| Gate-level simulation, netlist of `make synth` | reset from X with control outputs known; both frames | reset and both frames pass, every record bit-exact (commit 590c61c; the netlist of commit ee5c25d, with the pin-group registers of the SRAM wrappers, has not been simulated) | `make gls` |
+| Gate-level simulation, netlist of `make synth` | reset from X with control outputs known; both frames | reset and both frames pass, every record bit-exact (netlists of commits 590c61c and ee5c25d; Gate-Level Simulation, section 4) | `make gls` |
 
 Known issues, including missed targets, are listed in the known-issues
 document in `doc/`.
