@@ -157,7 +157,7 @@ registers its template read data and the writer's busy flag and limits
 CFG_BINS to MAX_BINS, the scheduler takes template data one cycle later,
 ``mdt_pil`` keeps its job information in a two-slot table and the SRAM
 wrappers drive the macros' test pins (and the masks of the two-port
-macros) from pin-group registers. Later commits change no RTL.
+macros) from pin-group registers.
 
 ======== ========= ======= =============== ========== ====== ================
 Unit     Instances   Cells Cell area (um2) Flip-flops Macros Macro area (um2)
@@ -188,7 +188,19 @@ netlist holds every unit, so the paths between units, among them the busy
 flags of ``mdt_sch`` into the access checks of ``mdt_reg``, are timed as
 register paths with the top's port budgets only at the block's ports.
 Section 3.4 gives the check for untimed paths on this netlist. ``make gls``
-was not run on this netlist.
+passed on this netlist (Gate-Level Simulation, section 4).
+
+The logic of the transforms outside the core and the plan engine then moved
+into the control modules ``mdt_ffw_ctl`` and ``mdt_fiv_ctl`` (Layout,
+section 5.1). ``make synth`` and ``make synth-report`` of commit 4565536
+give 243,476 cells and 3,549,873 um2 for ``mdt_ffw`` and 247,711 cells and
+3,623,706 um2 for ``mdt_fiv``, with every other unit as in the table, so
+the block has 837,994 cells, 12,839,192 um2 of standard cells, 96,827
+flip-flops and the same 73 macros. Only these end figures of that run were
+kept. Later commits change the write and read-back rules of ``mdt_reg``
+(a write with PSTRB = 0 is no write, RING_HEAD and STATUS.RUNNING right
+after their commands) and the CODED lag test of ``mdt_pk``, and add
+elaboration stops for parameters the block does not support.
 
 3 Timing before Placement
 =========================
