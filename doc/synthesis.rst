@@ -197,10 +197,46 @@ give 243,476 cells and 3,549,873 um2 for ``mdt_ffw`` and 247,711 cells and
 3,623,706 um2 for ``mdt_fiv``, with every other unit as in the table, so
 the block has 837,994 cells, 12,839,192 um2 of standard cells, 96,827
 flip-flops and the same 73 macros. Only these end figures of that run were
-kept. Later commits change the write and read-back rules of ``mdt_reg``
-(a write with PSTRB = 0 is no write, RING_HEAD and STATUS.RUNNING right
-after their commands) and the CODED lag test of ``mdt_pk``, and add
-elaboration stops for parameters the block does not support.
+kept.
+
+2.4 Release RTL
+---------------
+
+Commit cac5787 changes the write and read-back rules of ``mdt_reg`` (a
+write with PSTRB = 0 is no write, RING_HEAD and STATUS.RUNNING right after
+their commands) and the CODED lag test of ``mdt_pk``, and adds elaboration
+stops for parameters the block does not support. Later commits change no
+RTL. The following table gives every unit of commit cac5787, measured by
+``make synth`` and ``make synth-report`` on a clean export of the commit.
+
+======== ========= ======= =============== ========== ====== ================
+Unit     Instances   Cells Cell area (um2) Flip-flops Macros Macro area (um2)
+======== ========= ======= =============== ========== ====== ================
+mdt_tdc          1  30,427         635,322      7,052      0                0
+mdt_hst          1  19,365         343,971      2,963     32        4,485,846
+mdt_seq          1   1,090          20,350        229      0                0
+mdt_sch          1  11,514         198,306      1,608      0                0
+mdt_pil          2  56,807         843,829      5,906      0                0
+mdt_fir          2  92,060       1,235,420      6,564      0                0
+mdt_ffw          2 242,468       3,539,797     25,298     16          997,347
+mdt_xsp          2  28,566         373,246      1,788      4          626,731
+mdt_fiv          2 248,193       3,630,368     25,284     16        1,232,277
+mdt_pk           2  93,638       1,706,002     16,998      0                0
+mdt_wr           1   7,810         200,086      2,271      4          385,067
+mdt_reg          1   5,075          95,627        863      1           88,482
+top glue         -       3             105          2      0                0
+total            - 837,016      12,822,429     96,826     73        7,815,749
+======== ========= ======= =============== ========== ====== ================
+
+The block is 20.64 mm2, of which 12.82 mm2 are standard cells. The
+register block has one flip-flop less than in section 2.3 (the strobe flag
+of TPL_DATA). Since section 2.3 the RTL of the other units changed only by
+the control-module split of the transforms, elaboration stops, the channel
+index of ``mdt_sch_feed`` (which a Yosys equivalence check proves
+unchanged at 16 channels) and the 13-bit lag test of ``mdt_pk``. The other
+differences, up to 893 cells in ``mdt_sch``, therefore come from the
+mapping and not from the logic. The synthesis took 100 minutes on the
+shared machine. Section 3.5 gives the timing of this netlist.
 
 3 Timing before Placement
 =========================
@@ -384,6 +420,47 @@ The three inputs ``sch_tpl_job``, ``sch_running`` and ``sch_busy`` of
 placed in ``mdt_top`` before ``u_reg/sch_busy``, the check failed as
 expected. That copy was edited outside the flow, is not kept in the
 repository and is not part of any make target.
+
+3.5 Results of Commit cac5787
+-----------------------------
+
+The following table gives ``make sta`` on the netlist of section 2.4, the
+release RTL. Slacks are in ns. The target took 97 s for both corners.
+
+==================================== ======== ======== ======================
+Figure                               Slow     Fast     Worst path (depth)
+==================================== ======== ======== ======================
+setup, ``in2out``                    1.552    1.963    ``penable`` to
+                                                       ``pslverr`` (2)
+setup, ``in2reg``                    4.127    5.960    ``paddr[2]`` to
+                                                       ``mdt_reg``
+                                                       ``reg_wv[14]`` (11)
+setup, ``reg2out``                   4.620    6.148    ``mdt_reg``
+                                                       ``reg_wv[12]`` to
+                                                       ``pslverr`` (12)
+setup, ``reg2reg``                   3.669    9.007    ``mdt_reg`` template
+                                                       macro read data to
+                                                       ``reg_scan_abs_s2``
+                                                       (13)
+register paths under 3 ns            none     none
+hold, worst                          -0.981   -0.524   ``mdt_xsp``
+                                                       ``tpl_low_q`` to the
+                                                       template macro
+                                                       ``A_DIN``
+hold, endpoints below zero           3,377    85,564
+==================================== ======== ======== ======================
+
+Every register path keeps the 3 ns margin at both corners. The checks of
+sections 3.1 and 3.2 give the items of section 3.4 on this netlist, with
+207,404 register input pins checked: no port without a delay, no unclocked
+register pin, 6,642 unconstrained endpoints (the BIST inputs of the SRAM
+macros, all waived), no register with several clocks, no loop, two loads
+of ``rst_n`` in ``mdt_rst_sync``, and the three flop-driven inputs of
+``mdt_reg`` each driven straight from a flip-flop of ``mdt_sch``. The
+port path from ``penable`` to ``pslverr`` has 0.27 ns less than on commit
+ee5c25d. It is a path between two ports of the block, whose budgets the
+SDC sets, and the layout of ``mdt_reg`` times it again with placement and
+wires (Layout, section 6).
 
 4 Multiplier Mapping
 ====================

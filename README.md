@@ -111,8 +111,8 @@ listed in the known-issues document.
 | Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips, 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %) and 99.5 % with chips of random height; every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
 | Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines (1,856 of 1,865), 99.8 % of branches (1,227 of 1,230), every cover point hit, from 506 coverage files of 253 cases, the eleven listed known failures included with their matched failure lines (`.ci/run` on a fresh clone of commit 1205d3a) | `make check` (instrumented runs, then `make coverage-report`) |
 | Mutants, 31 one-line faults (deliberate test bugs) | each killed, at most two waived | 30 killed, each by a case that passed on the unmutated unit, 1 waived as proved equivalent on its mutated copy (`.ci/run` on a fresh clone of commit 1205d3a) | `make mutants` |
-| Synthesis, IHP SG13G2 | none | 838,168 cells, 20.66 mm2 with 7.82 mm2 of SRAM macros (commit ee5c25d); 837,994 cells after the transform control modules were split out (commit 4565536; the register and peak changes after it not yet synthesized) | `make synth`, `make synth-report` |
-| Setup slack of register paths before placement, 80 MHz | 3 ns | 3.695 ns slow corner, 9.014 ns fast corner; worst port path 1.822 ns (penable to pslverr), commit ee5c25d | `make sta` |
+| Synthesis, IHP SG13G2 | none | 837,016 cells, 96,826 flip-flops, 20.64 mm2 with 7.82 mm2 of SRAM macros (commit cac5787, the release RTL) | `make synth`, `make synth-report` |
+| Setup slack of register paths before placement, 80 MHz | 3 ns | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns; worst port path 1.552 ns (penable to pslverr); no untimed path apart from the waived SRAM test inputs (commit cac5787) | `make sta` |
 | Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch`, `mdt_pil`, the plan engine block `sdf_plan` and the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl` met (worst setup 0.170 ns, worst hold 0.088 ns; `mdt_sch` and `mdt_pil` on RTL that has changed since); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), and its third run with pin-group registers on the macro pins (commit 9207286) routed globally without overflow and in detail without a violation but has no final report; `mdt_reg` missed in its first two runs (-0.143 ns, then -0.432 ns on the `pslverr` through path), and its third run with the flop-input class of the unit SDC (commit b27288e) reached -0.009 ns after global routing and has no final report; `mdt_tdc` and `mdt_fir` runs ended in detailed routing; `mdt_xsp`, `mdt_hst`, `mdt_pk` and nine transform blocks not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
 | Gate-level simulation, netlist of `make synth` | reset from X with control outputs known; both frames | reset and both frames pass, every record bit-exact (netlists of commits 590c61c and ee5c25d; Gate-Level Simulation, section 4) | `make gls` |
 
