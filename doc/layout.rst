@@ -416,7 +416,8 @@ port-to-port paths, as are the paths of a control block from an input to
 an output port.
 
 The plan engine and the two control blocks meet every target (section
-6). The other nine blocks have not been laid out.
+6). The first run of ``sdf_fiv_bf10`` misses hold at the fast corner by
+0.051 ns. The other eight blocks have not been laid out.
 
 6 Results
 =========
@@ -425,8 +426,14 @@ The following table gives the figures of each finished run, measured by
 ``make pnr`` and then ``make pnr-report``, on the RTL of commit bfeea76
 (``mdt_seq``, ``mdt_sch``), of commit f1eb69d (``mdt_pil``, with the
 routing-layer setting of section 4), of commit 915bd48 (``sdf_plan``,
-the plan engine block of section 5.1) and of commit 4565536 (the control
-blocks ``sdf_ffw_ctl`` and ``sdf_fiv_ctl``).
+the plan engine block of section 5.1), of commit 4565536 (the control
+blocks ``sdf_ffw_ctl`` and ``sdf_fiv_ctl``) and of commit 6a198d8
+(``sdf_fiv_bf10``). The RTL of commit 6a198d8 differs from the release RTL
+(commit cac5787) in these units only by the elaboration stop of the RAM
+wrappers, which adds no logic. In a check outside the make targets, the
+whole design elaborated by Yosys (hierarchy and processes) had the same
+modules with the same statistics at both commits, apart from
+``mdt_sch_feed``, ``mdt_pk_cand`` and ``mdt_reg``.
 Cells and area are those of the finished layout, with clock and repair
 buffers. Slack is in ns.
 
@@ -440,6 +447,7 @@ mdt_pil      36,640      0 546,352  44.0 0.284 4.475 0.593 0.088        0   0 me
 sdf_plan     12,788      0 186,901  44.6 0.440 4.531 0.700 0.138        0   0 met
 sdf_ffw_ctl   3,373      0  52,654  52.5 0.170 1.393 0.662 0.135        0   0 met
 sdf_fiv_ctl     895      0  16,484  66.7 0.386 1.473 0.741 0.161        0   0 met
+sdf_fiv_bf10  5,530      2 312,639  37.8 0.631 4.625 0.154 -0.051       0   0 missed
 ============ ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
@@ -459,6 +467,19 @@ block). In ``mdt_ffw`` that input is a field of the snapshot behind one
 multiplexer, so the path has far more than the 5.0 ns budget gives it
 (section 5.1). The worst path between flip-flops has 2.59 ns
 (``lim_q`` to ``rem_q``, slow corner, ``6_finish.rpt``).
+
+The first run of ``sdf_fiv_bf10`` misses hold at the fast corner by 0.051
+ns and meets every other target. The worst path runs from the read-word
+register ``g_ram.s2_word`` through three gates to the data input
+``A_DIN[54]`` of the 512x64 feedback macro. At the fast corner the macro
+needs 0.36 ns of hold against 0.25 ns in the estimates of the repair after
+global routing, and the clock uncertainty of 0.25 ns applies on top. The
+repair inserted 977 hold buffers after the clock tree with the 0.2 ns
+hold margin of ``syn/config.mk``, which the routed wires and the fast
+macro view then used up. Its next run takes a larger hold margin for the
+blocks with macros. The run took 184 minutes with two threads on a machine
+shared with the test runs, and detailed routing cleared 3,025 violations in
+eight iterations.
 
 The control blocks took 13 minutes (``sdf_fiv_ctl``) and 33 minutes
 (``sdf_ffw_ctl``) with two threads. Of their cells, 208 and 173 are hold
