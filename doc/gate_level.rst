@@ -147,6 +147,21 @@ The reset check passed and both frames gave every record and the frame
 record bit-exact. It took 2,800 s of wall time on the shared machine. Only
 the end figures of this run were kept.
 
+The following table gives ``make gls`` on the netlist of the release RTL
+(commit cac5787, 837,016 cells with 73 SRAM macros, Synthesis and Timing,
+section 2.4), on the shared machine beside eight layout runs.
+
+=============== ======== ======= ========== ==================================
+Check           Run      Cycles  Wall time  Result
+=============== ======== ======= ========== ==================================
+``gls.reset``   Icarus   1,037   208 s      pass
+``gls.frames``  Icarus   8,769   2,263 s    pass
+=============== ======== ======= ========== ==================================
+
+Both frames give every record and the frame record bit-exact, 24 records
+in the PULSE frame and 29 in the CODED frame, with a stall count of 0, and
+``make gls`` ended with 2 passed, 0 failed after 2,726 s.
+
 4.1 Unknowns from the Feedback Memories
 ---------------------------------------
 
