@@ -32,8 +32,13 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       macros' pin edges. With the macro pins driven by pin-group registers
       its third run (commit 9207286) passed global routing without overflow
       and detailed routing without a violation, but was ended before its
-      final report. ``mdt_reg`` missed in its first two runs (-0.143 ns on
-      the template read data, then -0.432 ns on the path from the busy
+      final report. Its fourth run (commit 6a198d8) routed every net without
+      a DRC violation but misses setup by 0.144 ns at the slow corner and
+      hold by 0.339 ns (slow) and 0.180 ns (fast), through hold buffers that
+      the 0 ns input minimum puts on its input paths and at a data input of
+      a record macro, so ``mdt_wr`` is listed with these figures (Layout
+      document, section 6). ``mdt_reg`` missed in its first two runs (-0.143
+      ns on the template read data, then -0.432 ns on the path from the busy
       inputs to ``pslverr``). With the flop-input class of the unit SDC and
       a registered ``wr_busy`` its third run (commit b27288e) reached -0.009
       ns after global routing and was ended in detailed routing. The RAM

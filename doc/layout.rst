@@ -448,6 +448,7 @@ sdf_plan     12,788      0 186,901  44.6 0.440 4.531 0.700 0.138        0   0 me
 sdf_ffw_ctl   3,373      0  52,654  52.5 0.170 1.393 0.662 0.135        0   0 met
 sdf_fiv_ctl     895      0  16,484  66.7 0.386 1.473 0.741 0.161        0   0 met
 sdf_fiv_bf10  5,530      2 312,639  37.8 0.631 4.625 0.154 -0.051       0   0 missed
+mdt_wr       16,061      4 692,105  41.6 -0.144 4.283 -0.339 -0.180      0   0 missed
 ============ ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
@@ -612,9 +613,30 @@ figures of the finished layout (unrouted nets, final DRC, slack per
 corner) are not recorded, because the run was ended before its final
 report, so ``mdt_wr`` is not in the results table. The third run of
 ``mdt_reg`` was ended in its detailed routing (2,190 violations in the
-third iteration) for the same reason. Both units are to be laid out again
-from commit f66268e, whose RTL is that of commits 9207286 and b27288e
-together.
+third iteration) for the same reason. Both units were laid out again
+on RTL that contains commits 9207286 and b27288e together.
+
+The fourth run of ``mdt_wr`` (commit 6a198d8, whose RTL differs from the
+release RTL in this unit only by the elaboration stop of the RAM wrappers)
+is the first to reach its final report. Every net is routed and detailed
+routing ended without a violation, but the unit misses setup by 0.144 ns
+at the slow corner and hold by 0.339 ns (slow) and 0.180 ns (fast), so
+``mdt_wr`` is listed with these figures (known issue K6). After global
+routing the repair had left 0.102 ns of setup and 0.201 ns of hold slack,
+with 1,684 hold buffers. The worst hold path ends at a data input of a
+two-port record macro, which needs 0.95 ns of hold at the slow corner, and
+the routed wires and the macro clock pin took the repair's margin. The
+worst setup path runs from the input ``reg_ring_size[0]`` to the burst
+address register ``wr_as_addr[22]`` through eight hold buffers of 0.6 to
+0.7 ns each. The 0 ns input minimum against the 0.86 ns clock latency of
+the macros puts them there, on the nets the setup paths share. In
+``mdt_top`` these inputs leave flip-flops of ``mdt_reg`` and ``mdt_sch``,
+so a flop-input class for them whose minimum delay stands for the
+driver's clock latency and clock-to-output time, in place of the 0 ns of
+section 3, would take most of these buffers away. That class and a larger
+hold margin for the units with macros are the changes for its next run. The run took 246 minutes with two threads on a
+machine shared with the test runs, and detailed routing started from 5,275
+violations.
 
 Runs of ``mdt_tdc`` and ``mdt_fir`` (commit 4193c63) reached detailed
 routing. ``mdt_tdc`` had 3,737 and ``mdt_fir`` 9,961 violations midway
