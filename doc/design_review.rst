@@ -184,11 +184,11 @@ CR-4  ``mdt_pil`` carried the 40-bit job            area         A 1-bit slot in
 CR-5  The top-level cases had run with seeds 3 to   coverage     Every top-level case runs with seeds 3 to   ``make test-top SEEDS="3 4 5 6 7 8 9 10"`` (Verification
       6 of the random initial state only once                    10 once before a release; CI keeps seeds    Plan, section 6.1)
                                                                  1 and 2
-CR-6  The layout of ``mdt_reg`` missed setup on the timing       Unit inputs driven straight from a          ``make pnr`` of ``mdt_reg`` (third run to global routing, not finished), ``make sta`` of the whole top
+CR-6  The layout of ``mdt_reg`` missed setup on the timing       Unit inputs driven straight from a          ``make pnr`` of ``mdt_reg`` (fourth run, commit cac5787, met), ``make sta`` of the whole top
       path from the busy inputs to ``pslverr``,                  flip-flop of another unit get an input      (Layout document, sections 3 and 6)
       because every unit input had the 5 ns budget               budget of their own class, and the
       of a block port                                            writer's decoded busy flag is registered
-CR-7  Global routing of ``mdt_wr`` overflowed in    layout       Test inputs (and in the two-port wrapper    ``make pnr`` of ``mdt_wr`` (third run through detailed routing, not finished), ``make ram-check``
+CR-7  Global routing of ``mdt_wr`` overflowed in    layout       Test inputs (and in the two-port wrapper    ``make pnr`` of ``mdt_wr`` (fourth run routed without overflow or DRC violation, timing missed), ``make ram-check``
       the channels in front of the SRAM pin edges,               the masks and the unused port-B inputs)     (Layout document, section 4)
       on one tie net per constant macro pin                      are driven by one register per pin group
 CR-8  A write with PSTRB = 0 to RING_BASE or        spec         A write with no byte strobe is no write, on ``reg.strb_zero``

@@ -427,8 +427,8 @@ The following table gives the figures of each finished run, measured by
 (``mdt_seq``, ``mdt_sch``), of commit f1eb69d (``mdt_pil``, with the
 routing-layer setting of section 4), of commit 915bd48 (``sdf_plan``,
 the plan engine block of section 5.1), of commit 4565536 (the control
-blocks ``sdf_ffw_ctl`` and ``sdf_fiv_ctl``) and of commit 6a198d8
-(``sdf_fiv_bf10``). The RTL of commit 6a198d8 differs from the release RTL
+blocks ``sdf_ffw_ctl`` and ``sdf_fiv_ctl``), of commit cac5787 (``mdt_reg``,
+the release RTL) and of commit 6a198d8 (``sdf_fiv_bf10``, ``mdt_wr``). The RTL of commit 6a198d8 differs from the release RTL
 (commit cac5787) in these units only by the elaboration stop of the RAM
 wrappers, which adds no logic. In a check outside the make targets, the
 whole design elaborated by Yosys (hierarchy and processes) had the same
@@ -447,6 +447,7 @@ mdt_pil      36,640      0 546,352  44.0 0.284 4.475 0.593 0.088        0   0 me
 sdf_plan     12,788      0 186,901  44.6 0.440 4.531 0.700 0.138        0   0 met
 sdf_ffw_ctl   3,373      0  52,654  52.5 0.170 1.393 0.662 0.135        0   0 met
 sdf_fiv_ctl     895      0  16,484  66.7 0.386 1.473 0.741 0.161        0   0 met
+mdt_reg       8,180      1 224,150  42.8 0.200 1.459 0.628 0.121        0   0 met
 sdf_fiv_bf10  5,530      2 312,639  37.8 0.631 4.625 0.154 -0.051       0   0 missed
 mdt_wr       16,061      4 692,105  41.6 -0.144 4.283 -0.339 -0.180      0   0 missed
 ============ ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
@@ -615,6 +616,16 @@ report, so ``mdt_wr`` is not in the results table. The third run of
 ``mdt_reg`` was ended in its detailed routing (2,190 violations in the
 third iteration) for the same reason. Both units were laid out again
 on RTL that contains commits 9207286 and b27288e together.
+
+The fourth run of ``mdt_reg``, on the release RTL (commit cac5787, with
+the write and read-back rules of the Interface Specification, section 10),
+meets every target. Its worst setup path runs from the input ``paddr[10]``
+to the setup-phase capture ``reg_wv[14]`` (0.200 ns at the slow corner),
+through hold buffers of the 0 ns input minimum, and the busy inputs and
+``pslverr`` no longer limit the unit. The repair inserted 1,258 hold
+buffers after the clock tree. Detailed routing started from 5,132
+violations and cleared them, and the run took 181 minutes with two threads
+on the shared machine.
 
 The fourth run of ``mdt_wr`` (commit 6a198d8, whose RTL differs from the
 release RTL in this unit only by the elaboration stop of the RAM wrappers)
