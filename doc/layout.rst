@@ -656,4 +656,7 @@ They took about 80 minutes from synthesis to the start of detailed routing
 with three and four threads on the shared machine, most of it in the pin
 access analysis of the detailed router.
 
-Units not in the tables have not been laid out.
+Runs of ``mdt_tdc`` and ``mdt_fir`` (commit 6a198d8, whose RTL of these
+units is that of the release) and of ``mdt_pk``, ``mdt_sch`` and ``mdt_xsp``
+(commit f921feb, likewise) were ended in detailed routing, so they have no
+figures. Units not in the tables have not been laid out.
