@@ -53,6 +53,22 @@ export PRE_GLOBAL_ROUTE_TCL  = $(MDT_ROOT)/syn/pnr/repair.tcl
 export POST_FINAL_REPORT_TCL = $(MDT_ROOT)/syn/pnr/corners.tcl
 export FASTROUTE_TCL         = $(MDT_ROOT)/syn/pnr/fastroute.tcl
 
+# Units whose flip-flops drive SRAM data inputs take a larger hold margin:
+# the fast macro view needs 0.36 ns of hold at its data inputs against the
+# 0.25 ns that the repair after global routing estimates, and the routed
+# wires and macro clock pins then used up the 0.2 ns margin (Layout,
+# section 6). mdt_wr lost 0.54 ns of hold slack from global routing to the
+# finished layout and takes 0.6 ns. mdt_reg met every target with 0.2 ns
+# and keeps it.
+MDT_PNR_HOLD_MARGIN_mdt_wr        = 0.6
+MDT_PNR_HOLD_MARGIN_mdt_hst       = 0.4
+MDT_PNR_HOLD_MARGIN_sdf_ffw_bf9   = 0.4
+MDT_PNR_HOLD_MARGIN_sdf_ffw_bf10  = 0.4
+MDT_PNR_HOLD_MARGIN_sdf_fiv_bf10  = 0.4
+ifneq ($(MDT_PNR_HOLD_MARGIN_$(MDT_UNIT)),)
+export HOLD_SLACK_MARGIN = $(MDT_PNR_HOLD_MARGIN_$(MDT_UNIT))
+endif
+
 # Whole transforms at 256 points; the layout plan runs the blocks below
 MDT_PNR_MAX_BINS_mdt_ffw = 256
 MDT_PNR_MAX_BINS_mdt_fiv = 256

@@ -46,11 +46,21 @@ set_load 0.02 [all_outputs]
 #            transition and 0.065 pF load (the sg13g2_dfrbpq_1 that
 #            synthesis puts on these outputs takes 0.66 ns)
 #   1.00 ns  wire and buffers between the units
-# The minimum stays 0 ns for the reason given above. Every other port keeps
-# the 40 % budget, and mdt_top has no such class.
+# The minimum is the earliest such an input can change after the receiving
+# unit's clock port sees the edge, at the fast corner:
+#   0.27 ns  clock insertion delay at the driving flip-flops inside their
+#            unit (fast corner, the finished layout of mdt_reg)
+#   0.16 ns  sg13g2_dfrbpq_1 CLK to Q at the fast corner
+#  -0.13 ns  skew allowed between the clock ports of two units in the top
+#            clock tree (Layout, section 3)
+# Every other port keeps the 40 % budget and the 0 ns minimum, and mdt_top
+# has no such class.
 set flop_input_max 3.2
+set flop_input_min 0.3
 
 set flop_inputs(mdt_reg) {sch_tpl_job sch_running sch_busy}
+set flop_inputs(mdt_wr)  {pk_rec_valid pk_rec_data sch_wr_frame_valid sch_wr_frame
+                          reg_ring_base reg_ring_size reg_ring_tail reg_ring_cfg_wr}
 
 set unit mdt_top
 if {[info exists ::env(MDT_UNIT)] && $::env(MDT_UNIT) ne ""} {
@@ -62,5 +72,6 @@ if {[info exists flop_inputs($unit)]} {
       error "mdt_top.sdc: $unit has no input $port"
     }
     set_input_delay -max $flop_input_max -clock clk [get_ports $port]
+    set_input_delay -min $flop_input_min -clock clk [get_ports $port]
   }
 }
