@@ -162,6 +162,8 @@ module tb_wr;
   int consumed = 0;
   int max_outstanding = 0;
   int outstanding = 0;
+  int ring_wraps = 0;
+  int page_ends = 0;
   int unsigned exp_slot = 0;
   int unsigned exp_head = 0;
   bit head_check_due = 1'b0;
@@ -184,6 +186,8 @@ module tb_wr;
     consumed = 0;
     max_outstanding = 0;
     outstanding = 0;
+    ring_wraps = 0;
+    page_ends = 0;
     exp_slot = 0;
     exp_head = 0;
     head_check_due = 1'b0;
@@ -350,6 +354,8 @@ module tb_wr;
         if (slot != exp_slot)
           fail($sformatf("burst at slot %0d, expected the next slot %0d", slot, exp_slot));
         exp_slot = (slot + nrec) % reg_ring_size;
+        if (exp_slot == 0) ring_wraps++;
+        else if ((m_axi_awaddr + 16 * nrec) % 4096 == 0) page_ends++;
         written += nrec;
         if (written - consumed > reg_ring_size - 1)
           fail($sformatf("%0d records in a ring of %0d", written - consumed, reg_ring_size));
@@ -481,6 +487,10 @@ module tb_wr;
         fail($sformatf("frame record %0d REC_DROP %b, expected %b", w, flag, window_lost.exists(w)
              ));
     end
+    // A writer that drops every record would pass the checks above
+    if (presented != 0 && (n_written == 0 || n_frames == 0))
+      fail($sformatf("%0d records and %0d frame records written of %0d presented", n_written,
+                     n_frames, presented));
     if (n_drop_pulse != presented - n_written)
       fail($sformatf(
            "%0d drop pulses for %0d records presented and %0d written",
@@ -495,9 +505,9 @@ module tb_wr;
     if (n_axi_err != n_err_sent)
       fail($sformatf("%0d AXI error pulses for %0d error responses", n_axi_err, n_err_sent));
     $display(
-        "phase: %0d presented, %0d written, %0d frames, %0d dropped, %0d errors, %0d max outstanding, %0d frame records dropped behind a held one",
+        "phase: %0d presented, %0d written, %0d frames, %0d dropped, %0d errors, %0d max outstanding, %0d frame records dropped behind a held one, %0d ring wraps, %0d bursts ending at a 4 KB boundary",
         presented, n_written, n_frames, n_drop_pulse, n_err_sent, max_outstanding,
-        n_frame_held_drop);
+        n_frame_held_drop, ring_wraps, page_ends);
   endtask
 
   // --------------------------------------------------------------------------
@@ -571,6 +581,13 @@ module tb_wr;
     if (both_offered == 0) fail("the lanes never offered in the same cycle");
   endtask
 
+  // Both rings cross a 4 KB boundary inside the ring
+  task automatic check_wrap_reached();
+    if (ring_wraps == 0 || page_ends == 0)
+      fail($sformatf("%0d ring wraps and %0d bursts ending at a 4 KB boundary", ring_wraps,
+                     page_ends));
+  endtask
+
   task automatic t_wrap4k();
     set_ring(32'h1234_0F80, 21);
     aw_ready_pct = 70;
@@ -582,10 +599,12 @@ module tb_wr;
     for (int f = 0; f < 60; f++) run_frame();
     drain();
     check_final(1'b0);
+    check_wrap_reached();
     new_phase(32'h0000_0FF0, 300);
     for (int f = 0; f < 60; f++) run_frame();
     drain();
     check_final(1'b0);
+    check_wrap_reached();
   endtask
 
   task automatic t_ring_full();
