@@ -321,7 +321,7 @@ module tb_mdt_hst;
           if (hst_rd_last[l] != (expect_index[l] == n - 1))
             fail($sformatf("lane %0d last flag at bin %0d of %0d", l, expect_index[l], n));
           if (expected == MDT_CNT_MAX) sat_expected++;
-          if (expected != 0) nonzero_bins++;
+          if (count != 0) nonzero_bins++;
           bins_read++;
           model[job.chan][job.buffer][expect_index[l]] = 0;
           expect_index[l]++;
@@ -575,7 +575,9 @@ module tb_mdt_hst;
         for (int size = 0; size < 4; size++) begin
           longint nonzero_before;
           acquire(size % 2, size, PAT_RANDOM, RATE_BUCKET, 3000);
+          nonzero_before = nonzero_bins;
           readout(size % 2, size);
+          if (nonzero_bins == nonzero_before) fail($sformatf("size %0d read no count", size));
           nonzero_before = nonzero_bins;
           readout(size % 2, size);
           if (nonzero_bins != nonzero_before) fail($sformatf("size %0d bins not cleared", size));
