@@ -1414,6 +1414,88 @@ time, and M17 and the proof of M16 about 10 %. Running only the killing
 cases in the baselines would save at most their 135 s of cases, so every
 case runs.
 
+8.6 Check Liveness
+------------------
+
+A concurrent assertion whose antecedent is never true passes without
+checking anything. ``dv/checkers/antecedents.py`` counts the cycles in
+which each assertion of ``dv/checkers`` and ``dv/common`` is enabled. It
+copies the repository into a build folder and adds after every assertion
+a second one under the same clock and ``disable iff``, whose property is
+the negated antecedent (the whole property for an assertion without an
+implication), so that its action block counts the enabling cycles without
+reporting an error. It then builds the named benches on the copy, runs all
+their cases and prints the count of every assertion summed over the cases
+and instances. The script fails when a bench fails a case, when an
+assertion of a checker that the benches bind never counts a cycle, or when
+it is not elaborated at all, unless the assertion is named with
+``--allow``. It is run by hand and is not part of ``make check``, for
+example as ``python3 dv/checkers/antecedents.py BUILD wr hst``.
+
+The instrumentation was run with seed 1 over every case of the benches
+wr, reg, reg512, pk, sch, hst, seq, tdc, fir, pil and sdf, on the RTL of
+commit 955dc2c, by an earlier form of the script that labelled the counts
+without their module. The script as committed was run over wr and hst and
+gave the same counts. Every assertion of the checkers these benches bind
+counted enabling cycles, with the exceptions in the following table. The
+lane checkers in the lvm bench, the benches sdf256, sdf512 and top, and so
+``mdt_apb_chk``, were not run this way.
+
+=================================== ========================================
+Assertion                           Count
+=================================== ========================================
+``mdt_hst_chk`` ``a_bin_range``,    not elaborated. Both exist only when
+``a_start_size``                    ``MAX_BINS`` is below 2,048, and no
+                                    bench builds ``mdt_hst`` smaller.
+``mdt_wr_chk`` ``a_frame_kept``     not elaborated in the writer bench,
+                                    which builds with
+                                    ``MDT_WR_FRAMES_UNSPACED`` (Control
+                                    Units, section 4). Runs in the top-level
+                                    bench, not counted here.
+``mdt_tdc_chk`` ``a_full_drops``,   44 cycles over the cases, on some
+``a_drop_cause``                    channels only
+``mdt_sdf_tw_chk``                  281 cycles, in some twiddle slots only
+``a_conflict_flush``
+=================================== ========================================
+
+A check that counts enabling cycles can still be written so that it never
+fails. Each of the following checks was therefore shown to fail on a
+deliberate test bug, a one-line fault applied to a copy of the RTL and
+never committed, with seed 1.
+
+================================ ============================= ===================
+Fault in the copy                Case                          Check that failed
+================================ ============================= ===================
+writer ring-full test inverted,  wr.wrap4k, wr.random          end-of-phase count
+so every record is dropped                                     of written records
+writer 4 KB boundary close       wr.wrap4k, wr.random          ``a_no_4k_cross``
+removed
+increment engine saturates the   hst.saturate                  ``a_merge_conserved``
+upper bin of a word at 4,094
+TDC channel takes events while   tdc.late_last                 ``a_owed_discard``
+a last-of-shot is owed
+scheduler sends the frame record sch.pingpong, sch.random      ``a_record_order``
+before the last records of its
+lanes
+peak unit keeps ASAT in a NOTPL  pk.notpl_asat                 ``a_rec_notpl_asat``
+record
+template statistics scan one     reg.tpl, reg.tpl_stats        ``a_scan_length``
+cycle short
+================================ ============================= ===================
+
+Before the end-of-phase count was added, wr.wrap4k and wr.random passed on
+the first fault, because their phases allow drops and the scoreboard
+compared only the records that arrived. Every phase of the writer bench
+now fails when it wrote no record or no frame record, and both rings of
+wr.wrap4k must wrap and end a burst on a 4 KB boundary inside the ring.
+
+The histogram bench counted nonzero bins from its own model at every read,
+so the check of ``read_everything`` and the clear check of the ``sizes``
+case compared the model with itself and could not fail. Both now count the
+bins that the unit read as nonzero, and ``sizes`` also requires its first
+readout of each size to read a count. The per-bin comparison of every read
+with the model still fails first on a wrong count.
+
 9 Open Points
 =============
 
@@ -1485,11 +1567,11 @@ sdf256     14    as ``sdf`` at 256 points, every case except
                  size_change
 sdf512     6     as ``sdf`` at 512 points: bitexact, delay, sqnr,
                  edge, reset_mid, auto_toggle
-pk         33    ``mdt_pk`` (Peak Detection Datasheet,
+pk         34    ``mdt_pk`` (Peak Detection Datasheet,
                  section 6)
 pk_arith   1     ``mdt_div`` (Peak Detection Datasheet,
                  section 6)
-reg        15    ``mdt_reg`` (Control Units, section 4)
+reg        18    ``mdt_reg`` (Control Units, section 4)
 reg512     6     ``mdt_reg`` at 512 bins: reset_values, bins_max,
                  legal, pstrb, limits, random
 wr         9     ``mdt_wr`` (Control Units, section 4)
