@@ -2,13 +2,15 @@
 // tb_mdt_hst.sv : mdt_hst unit testbench
 // ============================================================================
 
-module tb_mdt_hst;
+module tb_mdt_hst #(
+    parameter MAX_BINS = 2048
+);
 
   `include "mdt_defs.vh"
 
   localparam NC = 16;
   localparam NL = 2;
-  localparam MAX_BINS = 2048;
+  localparam TOP_SIZE = $clog2(MAX_BINS) - 8;
   localparam FIFO_DEPTH = MDT_TDC_FIFO_DEPTH;
   localparam FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam TAG_BIT = MDT_EVT_W - 1;
@@ -509,46 +511,46 @@ module tb_mdt_hst;
     case (test_name)
       // Bank contents start random and must read zero after the sweep
       "sweep": begin
-        read_everything(MDT_SIZE_2048);
+        read_everything(TOP_SIZE);
         if (hst_drained != 2'b11) fail("not drained when idle");
       end
 
       "one_bin": begin
-        run_frames(3, MDT_SIZE_2048, PAT_ONE, RATE_BURST, 4000);
+        run_frames(3, TOP_SIZE, PAT_ONE, RATE_BURST, 4000);
         run_frames(3, MDT_SIZE_512, PAT_ONE, RATE_BUCKET, 4000);
         expect_no_drops("one-bin traffic");
       end
 
       "bin0": begin
-        run_frames(3, MDT_SIZE_2048, PAT_BIN0, RATE_BURST, 4000);
+        run_frames(3, TOP_SIZE, PAT_BIN0, RATE_BURST, 4000);
         run_frames(2, MDT_SIZE_256, PAT_BIN0, RATE_BUCKET, 4000);
         expect_no_drops("bin 0 traffic");
       end
 
       "last_bin": begin
-        run_frames(3, MDT_SIZE_2048, PAT_LAST, RATE_BURST, 4000);
-        run_frames(2, MDT_SIZE_1024, PAT_LAST, RATE_BUCKET, 4000);
+        run_frames(3, TOP_SIZE, PAT_LAST, RATE_BURST, 4000);
+        run_frames(2, TOP_SIZE - 1, PAT_LAST, RATE_BUCKET, 4000);
         run_frames(2, MDT_SIZE_256, PAT_LAST, RATE_BURST, 4000);
         expect_no_drops("last-bin traffic");
       end
 
       "alt_words": begin
-        run_frames(3, MDT_SIZE_2048, PAT_ALT, RATE_BURST, 4000);
+        run_frames(3, TOP_SIZE, PAT_ALT, RATE_BURST, 4000);
         run_frames(3, MDT_SIZE_512, PAT_ALT, RATE_BUCKET, 4000);
         expect_no_drops("alternating-word traffic");
       end
 
       "random": begin
-        run_frames(3, MDT_SIZE_2048, PAT_RANDOM, RATE_BURST, 4000);
+        run_frames(3, TOP_SIZE, PAT_RANDOM, RATE_BURST, 4000);
         for (int f = 0; f < 4; f++) begin
-          run_frames(2, $urandom % 4, PAT_RANDOM, RATE_BUCKET, 1000 + $urandom % 4000);
+          run_frames(2, $urandom % (TOP_SIZE + 1), PAT_RANDOM, RATE_BUCKET, 1000 + $urandom % 4000);
         end
         expect_no_drops("random traffic");
       end
 
       // Every channel pushes every cycle, so the FIFOs overflow
       "fifo_full": begin
-        run_frames(2, MDT_SIZE_2048, PAT_RANDOM, RATE_FULL, 3000);
+        run_frames(2, TOP_SIZE, PAT_RANDOM, RATE_FULL, 3000);
         if (total_drops() == 0) fail("overload produced no drop");
         $display("events dropped by full FIFOs: %0d", total_drops());
         $display("pops per cycle with a waiting event: %0.3f",
@@ -559,20 +561,20 @@ module tb_mdt_hst;
       "saturate": begin
         gen_polite = 1'b1;
         for (int c = 0; c < NC; c++) gen_quota[c] = SAT_QUOTA[c];
-        acquire(1'b0, MDT_SIZE_2048, PAT_PAIR, RATE_FULL, 20000);
+        acquire(1'b0, TOP_SIZE, PAT_PAIR, RATE_FULL, 20000);
         for (int c = 0; c < NC; c++) begin
           if (gen_quota[c] != 0) fail($sformatf("channel %0d quota not reached", c));
         end
-        readout(1'b0, MDT_SIZE_2048);
+        readout(1'b0, TOP_SIZE);
         if (sat_seen != sat_expected) fail("saturation pulse count");
         if (sat_expected == 0) fail("no saturated bin");
         $display("saturated bins read: %0d", sat_seen);
-        read_everything(MDT_SIZE_2048);
+        read_everything(TOP_SIZE);
       end
 
       // Every size, then a second readout that must find the clear
       "sizes": begin
-        for (int size = 0; size < 4; size++) begin
+        for (int size = 0; size <= TOP_SIZE; size++) begin
           longint nonzero_before;
           acquire(size % 2, size, PAT_RANDOM, RATE_BUCKET, 3000);
           nonzero_before = nonzero_bins;
@@ -583,14 +585,14 @@ module tb_mdt_hst;
           if (nonzero_bins != nonzero_before) fail($sformatf("size %0d bins not cleared", size));
         end
         expect_no_drops("size traffic");
-        read_everything(MDT_SIZE_2048);
+        read_everything(TOP_SIZE);
       end
 
       // Reset hits traffic, merges and a readout in flight
       "reset_mid": begin
-        acquire(1'b0, MDT_SIZE_2048, PAT_RANDOM, RATE_BUCKET, 3000);
+        acquire(1'b0, TOP_SIZE, PAT_RANDOM, RATE_BUCKET, 3000);
         fork
-          readout(1'b0, MDT_SIZE_2048);
+          readout(1'b0, TOP_SIZE);
           begin
             @(negedge clk);
             gen_tag = 1'b1;
@@ -616,8 +618,8 @@ module tb_mdt_hst;
         if (model_nonzero(MDT_SIZE_256) != 1)
           fail("event in the first cycle after reset not taken");
         read_everything(MDT_SIZE_256);
-        read_everything(MDT_SIZE_2048);
-        run_frames(2, MDT_SIZE_2048, PAT_RANDOM, RATE_BURST, 4000);
+        read_everything(TOP_SIZE);
+        run_frames(2, TOP_SIZE, PAT_RANDOM, RATE_BURST, 4000);
         expect_no_drops("traffic after reset");
       end
 
