@@ -2,17 +2,17 @@
 # ============================================================================
 # antecedents.py : count the enabling cycles of every checker assertion
 # ============================================================================
-"""Usage: antecedents.py BUILD BENCH... [--allow FILE:LABEL ...] [--seed N]
+"""Usage: antecedents.py BUILD BENCH... [--allow FILE:MODULE.LABEL ...] [--seed N]
 
 Copies the repository into BUILD/src, adds after every concurrent assertion
 of dv/checkers and dv/common a counter of the cycles in which its
 antecedent (or, without one, the property itself) is evaluated outside its
 disable iff, builds the benches there and runs every case of each bench.
-A bench that fails its own cases fails the run. Every assertion of a
-checker that the benches bind must count at least one cycle summed over
-the cases and instances; an assertion whose counter never appears in a log
-of a bench that binds its checker was not elaborated. Both fail the run
-unless the label is given with --allow."""
+A bench that fails one of its cases fails the run. Every assertion of a
+checker module that the benches bind must count at least one cycle, summed
+over the cases and instances. An assertion whose counter never appears in
+the logs of a bench that binds its module was not elaborated. Both fail
+the run unless the assertion is given with --allow."""
 
 import argparse
 import os
@@ -152,10 +152,13 @@ def main():
                     _, tag, label, _, value = line.split()
                     key = (tag, label)
                     bench_counts[key] = bench_counts.get(key, 0) + int(value)
-        for tag in {tag for tag, _ in bench_counts}:
-            for label in declared.get(tag, []):
-                key = (tag, label)
-                counts.setdefault(key, {})[bench] = bench_counts.get(key)
+        # A checker module counts as bound when any of its assertions printed
+        bound = {(tag, label.split(".")[0]) for tag, label in bench_counts}
+        for tag, labels in declared.items():
+            for label in labels:
+                if (tag, label.split(".")[0]) in bound:
+                    key = (tag, label)
+                    counts.setdefault(key, {})[bench] = bench_counts.get(key)
 
     # Report
     for (tag, label), by_bench in sorted(counts.items()):
