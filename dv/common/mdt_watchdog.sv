@@ -19,10 +19,6 @@ module mdt_watchdog (
     reason = why;
   endtask
 
-  task automatic extend(input int cycles);
-    limit = cycle + cycles;
-  endtask
-
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (cycle >= limit) dv_fail($sformatf("watchdog at cycle %0d: %s", cycle, reason));

@@ -304,12 +304,6 @@ module tb_mdt_seq;
     end
   endtask
 
-  task automatic wait_fire();
-    int limit = cyc + 200000;
-    do step(); while (!laser_fire && cyc < limit);
-    if (!laser_fire) dv_fail("no fire");
-  endtask
-
   function automatic mdt_cfg_t make_cfg(int shots, int period, bit dither, logic [15:0] chen);
     mdt_cfg_t cfg = cfg_default();
     cfg.shots  = shots;
