@@ -13,6 +13,8 @@ module mdt_ram_2p_chk #(
     input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] ram_rd_addr
 );
 
+  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
   // A macro gives undefined read data on a same-address collision
   a_no_collision :
   assert property (@(posedge clk) !(ram_wr_en && ram_rd_en && ram_wr_addr == ram_rd_addr))
@@ -35,13 +37,17 @@ module mdt_ram_2p_chk #(
   assert property (@(posedge clk) (chk_started && (!rst_n || chk_rst_low_q)) |-> !ram_wr_en)
   else $error("TEST FAILED: write while the macro bit masks are low (%m)");
 
-  a_wr_addr_range :
-  assert property (@(posedge clk) ram_wr_en |-> ram_wr_addr < DEPTH)
-  else $error("TEST FAILED: write address out of range (%m)");
+  // An address of ADDR_W bits cannot pass a depth of 2^ADDR_W, so the range
+  // checks exist only for other depths
+  if ((1 << ADDR_W) != DEPTH) begin : g_range
+    a_wr_addr_range :
+    assert property (@(posedge clk) ram_wr_en |-> ram_wr_addr < DEPTH)
+    else $error("TEST FAILED: write address out of range (%m)");
 
-  a_rd_addr_range :
-  assert property (@(posedge clk) ram_rd_en |-> ram_rd_addr < DEPTH)
-  else $error("TEST FAILED: read address out of range (%m)");
+    a_rd_addr_range :
+    assert property (@(posedge clk) ram_rd_en |-> ram_rd_addr < DEPTH)
+    else $error("TEST FAILED: read address out of range (%m)");
+  end
 
 endmodule
 
@@ -53,9 +59,15 @@ module mdt_ram_sp_chk #(
     input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] ram_addr
 );
 
-  a_addr_range :
-  assert property (@(posedge clk) ram_en |-> ram_addr < DEPTH)
-  else $error("TEST FAILED: address out of range (%m)");
+  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  // As in mdt_ram_2p_chk, only a depth that is not a power of two can be
+  // passed
+  if ((1 << ADDR_W) != DEPTH) begin : g_range
+    a_addr_range :
+    assert property (@(posedge clk) ram_en |-> ram_addr < DEPTH)
+    else $error("TEST FAILED: address out of range (%m)");
+  end
 
 endmodule
 
