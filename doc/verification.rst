@@ -1435,18 +1435,22 @@ example as ``python3 dv/checkers/antecedents.py BUILD wr hst``.
 The instrumentation was run with seed 1 over every case of the benches
 wr, reg, reg512, pk, sch, hst, seq, tdc, fir, pil and sdf, on the RTL of
 commit 955dc2c, by an earlier form of the script that labelled the counts
-without their module. The script as committed was run over wr and hst and
-gave the same counts. Every assertion of the checkers these benches bind
-counted enabling cycles, with the exceptions in the following table. The
-lane checkers in the lvm bench, the benches sdf256, sdf512 and top, and so
-``mdt_apb_chk``, were not run this way.
+without their module. The script itself was run over wr, hst, hst512,
+sdf256, sdf512 and lvm, and gave the same counts where both ran. Every
+assertion of the checkers these benches bind counted enabling cycles, with
+the exceptions in the following table. The top-level bench, and so
+``mdt_apb_chk``, was not run this way.
 
 =================================== ========================================
 Assertion                           Count
 =================================== ========================================
-``mdt_hst_chk`` ``a_bin_range``,    not elaborated. Both exist only when
-``a_start_size``                    ``MAX_BINS`` is below 2,048, and no
-                                    bench builds ``mdt_hst`` smaller.
+``mdt_hst_chk`` ``a_bin_range``,    not elaborated in hst, because both
+``a_start_size``                    exist only when ``MAX_BINS`` is below
+                                    2,048. The hst512 bench was added for
+                                    them, where they counted 879,322 and
+                                    880 cycles. Both check the unit's
+                                    inputs, so no fault of ``mdt_hst`` can
+                                    make them fail.
 ``mdt_wr_chk`` ``a_frame_kept``     not elaborated in the writer bench,
                                     which builds with
                                     ``MDT_WR_FRAMES_UNSPACED`` (Control
@@ -1456,7 +1460,17 @@ Assertion                           Count
 ``a_drop_cause``                    channels only
 ``mdt_sdf_tw_chk``                  281 cycles, in some twiddle slots only
 ``a_conflict_flush``
+``mdt_ram_2p_chk``                  not elaborated. An address of
+``a_wr_addr_range``,                clog2(DEPTH) bits cannot pass a depth
+``a_rd_addr_range``,                that is a power of two, which every RAM
+``mdt_ram_sp_chk`` ``a_addr_range`` of the design has, so these checks
+                                    could never fail and now exist only for
+                                    other depths. They counted cycles
+                                    before that change.
 =================================== ========================================
+
+A run of the script therefore needs ``--allow`` for every assertion of the
+table that was not elaborated in the benches it runs.
 
 A check that counts enabling cycles can still be written so that it never
 fails. Each of the following checks was therefore shown to fail on a
@@ -1479,9 +1493,16 @@ before the last records of its
 lanes
 peak unit keeps ASAT in a NOTPL  pk.notpl_asat                 ``a_rec_notpl_asat``
 record
+writer record FIFO of 127 words  wr.basic                      ``a_wr_addr_range``
 template statistics scan one     reg.tpl, reg.tpl_stats        ``a_scan_length``
 cycle short
 ================================ ============================= ===================
+
+A writer copy that raised WLAST on the second beat of every record failed
+wr.basic in the bench's slave, which ends the case before the immediate
+assertion ``a_wlast`` of ``mdt_wr_chk`` on the same edge, so ``a_wlast``
+is not shown failing. The other assertions that counted cycles were not
+given a fault of their own.
 
 Before the end-of-phase count was added, wr.wrap4k and wr.random passed on
 the first fault, because their phases allow drops and the scoreboard
@@ -1548,7 +1569,8 @@ The benches are built and run by the project Makefile. Every case of every
 bench below is part of ``make test`` and so of ``make check`` and
 ``.ci/run``. ``make list`` prints the cases. Units with a ``MAX_BINS``
 parameter are built at its default of 2,048 bins, except in ``sdf256``
-(``MAX_BINS`` 256), ``sdf512`` and ``reg512`` (``MAX_BINS`` 512). The
+(``MAX_BINS`` 256), ``sdf512``, ``reg512`` and ``hst512`` (``MAX_BINS``
+512). The
 following table lists the benches with the document that gives their
 cases.
 
@@ -1558,6 +1580,7 @@ Bench      Cases Units and cases
 tdc        11    ``mdt_tdc`` (Acquisition Units, section 6)
 seq        11    ``mdt_seq`` (Acquisition Units, section 6)
 hst        10    ``mdt_hst`` (Histogram Unit, section 6)
+hst512     10    as ``hst`` at 512 bins, with sizes up to 512
 sch        13    ``mdt_sch`` (Scheduler Unit, section 9)
 pil        14    ``mdt_pil`` (Lane Front, section 3)
 fir        9     ``mdt_fir`` (Lane Front, section 3)
