@@ -55,7 +55,6 @@ module tb_mdt_pil;
   // --------------------------------------------------------------------------
   int cycle = 0;
   int watchdog = 2000000;
-  int errors = 0;
 
   task automatic fail(input string why);
     $display("TEST FAILED: %s", why);
@@ -66,6 +65,12 @@ module tb_mdt_pil;
     cycle <= cycle + 1;
     if (cycle >= watchdog) fail($sformatf("watchdog at cycle %0d", cycle));
   end
+
+  // No output of any kind while quiet is set, in reset as well
+  bit quiet = 1'b0;
+
+  always @(posedge clk)
+    if (quiet && (pil_valid || pil_info_valid)) fail("output during or after reset");
 
   // --------------------------------------------------------------------------
   // Model tables, regenerated from the arithmetic specification

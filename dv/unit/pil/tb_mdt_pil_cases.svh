@@ -277,6 +277,8 @@ task automatic case_reset();
     begin
       repeat (100) @(posedge clk);
       rst_n <= 1'b0;
+      @(negedge clk);
+      quiet = 1'b1;
     end
   join
   repeat (3) @(posedge clk);
@@ -284,7 +286,8 @@ task automatic case_reset();
   exp_info.delete();
   rst_n <= 1'b1;
   repeat (40) @(posedge clk);
-  if (exp_out.size() != 0) fail("output during or after reset");
+  @(negedge clk);
+  quiet = 1'b0;
   // an access in the first cycle after reset
   rst_n <= 1'b0;
   repeat (2) @(posedge clk);

@@ -120,7 +120,6 @@ module tb_mdt_sdf #(
       .fiv_sb   (solo_out_sb)
   );
 
-  int errors = 0;
   int cycle = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -132,7 +131,6 @@ module tb_mdt_sdf #(
 
   task automatic fail(input string why);
     $display("TEST FAILED: %s", why);
-    errors++;
     $fatal(1);
   endtask
 
@@ -1225,7 +1223,7 @@ module tb_mdt_sdf #(
       "product_sat": case_product_sat();
       default: fail($sformatf("unknown test %s", test));
     endcase
-    if (errors == 0) $display("TEST PASSED");
+    $display("TEST PASSED");
     $finish;
   end
 
