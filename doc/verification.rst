@@ -1517,6 +1517,13 @@ bins that the unit read as nonzero, and ``sizes`` also requires its first
 readout of each size to read a count. The per-bin comparison of every read
 with the model still fails first on a wrong count.
 
+The pile-up bench case ``reset`` checked after reset that its own queue of
+expected samples was empty, which it had just cleared, so the check could
+not fail, and no output in reset was checked at all. The bench now fails
+on any ``pil_valid`` or ``pil_info_valid`` from the cycle after reset is
+asserted to 40 cycles after its release. A pile-up copy whose output valid
+holds its value in reset fails pil.reset on this check.
+
 9 Open Points
 =============
 
