@@ -84,7 +84,7 @@ given in the following table.
 Ports            Maximum (ns) Minimum (ns) Note
 ================ ============ ============ ===================================
 data inputs      5.0          0.0          driven by ``sg13g2_buf_4``
-flop inputs      3.2          0.0          unit runs only, ports listed below
+flop inputs      3.2          0.3          unit runs only, ports listed below
 ``rst_n``        5.0          0.0          false path at ``mdt_top`` only
 outputs          5.0          0.0          0.02 pF load
 ================ ============ ============ ===================================
@@ -102,23 +102,42 @@ a clock insertion allowance of 1.5 ns at the driver (the clock tree of
 delay of ``sg13g2_dfrbp_1`` at the slow corner (0.70 ns with a 0.33 ns
 clock transition and a 0.065 pF load, Liberty view
 ``sg13g2_stdcell_slow_1p08V_125C``) and 1.0 ns for the wire and buffers
-between the units. The class applies only when ``MDT_UNIT`` names a unit,
-so the constraints of ``mdt_top`` are unchanged. Each port was checked in
-the RTL of its driver, and the following table lists them.
+between the units. Its minimum of 0.3 ns is the earliest such an input
+can change after the receiving unit's clock port sees the edge at the fast
+corner. It is the clock insertion delay at the driving flip-flops inside
+their unit (0.27 ns in the finished layout of ``mdt_reg``, fast corner)
+plus the clock-to-Q delay of ``sg13g2_dfrbpq_1`` at the fast corner (0.16
+ns), less 0.13 ns of skew between the clock ports of two units. The clock
+tree of ``mdt_top`` must keep that skew, and the 1.5 ns insertion
+allowance of the maximum, for these ports. The class applies only when
+``MDT_UNIT`` names a unit, so the constraints of ``mdt_top`` are unchanged.
+Each port was checked in the RTL of its driver, and the following table
+lists them.
 
-======== =============== ======== ========================================
-Unit     Port            Driver   Flip-flop in the driver
-======== =============== ======== ========================================
-mdt_reg  ``sch_tpl_job``  mdt_sch  ``sch_tpl_job_r``
-mdt_reg  ``sch_running``  mdt_sch  ``sch_run_r``
-mdt_reg  ``sch_busy``     mdt_sch  ``sch_busy_r``
-======== =============== ======== ========================================
+======== ======================== ======== ================================================
+Unit     Port                     Driver   Flip-flop in the driver
+======== ======================== ======== ================================================
+mdt_reg  ``sch_tpl_job``          mdt_sch  ``sch_tpl_job_r``
+mdt_reg  ``sch_running``          mdt_sch  ``sch_run_r``
+mdt_reg  ``sch_busy``             mdt_sch  ``sch_busy_r``
+mdt_wr   ``pk_rec_valid``         mdt_pk   ``pk_rec_valid`` of each lane's ``mdt_pk_rec``
+mdt_wr   ``pk_rec_data``          mdt_pk   ``pk_rec_data`` of each lane's ``mdt_pk_rec``
+mdt_wr   ``sch_wr_frame_valid``   mdt_sch  ``sch_wr_valid_r``
+mdt_wr   ``sch_wr_frame``         mdt_sch  ``sch_wr_frame_r``
+mdt_wr   ``reg_ring_base``        mdt_reg  ``reg_base``
+mdt_wr   ``reg_ring_size``        mdt_reg  ``reg_size``
+mdt_wr   ``reg_ring_tail``        mdt_reg  ``reg_tail``
+mdt_wr   ``reg_ring_cfg_wr``      mdt_reg  ``reg_ring_cfg_wr``
+======== ======================== ======== ================================================
 
 ``wr_busy`` of ``mdt_reg`` is not a flop input, because ``mdt_wr`` decodes
 it from its lane FIFO flags, hold and burst flip-flops and a compare of the
 outstanding count. ``mdt_reg`` registers it instead, so it no longer
 reaches ``pslverr`` (Control datasheet, section 2.1). The inputs of the
-other units keep the 5.0 ns budget until their drivers have been checked.
+other units keep the 5.0 ns budget and the 0 ns minimum until their
+drivers have been checked. ``mdt_reg`` met every target with a 0 ns
+minimum on its flop inputs (section 6), which is the stricter check for
+hold.
 
 At ``mdt_top``, ``rst_n`` only reaches the asynchronous pins of the reset
 synchronizer, so paths from it are false. A unit receives the synchronized
@@ -142,7 +161,10 @@ Setting                   Value
                           elsewhere
 ``FILL_CELLS``            ``sg13g2_fill_1``, ``sg13g2_fill_2``
 ``SETUP_SLACK_MARGIN``    0.1 ns
-``HOLD_SLACK_MARGIN``     0.2 ns
+``HOLD_SLACK_MARGIN``     0.6 ns in ``mdt_wr``, 0.4 ns in ``mdt_hst`` and
+                          the RAM stage blocks ``sdf_ffw_bf9``,
+                          ``sdf_ffw_bf10`` and ``sdf_fiv_bf10``, 0.2 ns
+                          elsewhere
 ``TNS_END_PERCENT``       100
 ``PDN_TCL``               ``syn/pnr/pdn.tcl``
 ``PRE_CTS_TCL``,          ``syn/pnr/repair.tcl``, up to 50 % repair buffers
@@ -160,6 +182,14 @@ run stopped in the floorplan (``IFP-0002``) and that of ``sdf_ffw_bf10``
 in macro placement (``MPL-0006``). These two blocks get a core twice as
 wide as it is tall. The inverse stage ``sdf_fiv_bf10`` has wider data and a
 larger second macro, so its square core is 911 um wide and fits.
+The units whose flip-flops drive SRAM data inputs take a larger hold
+margin, because the fast macro view needs 0.36 ns of hold at a data input
+against the 0.25 ns that the repair after global routing estimates, and
+the routed wires and macro clock pins then used up the 0.2 ns margin in
+the first run of ``sdf_fiv_bf10`` (0.051 ns short). ``mdt_wr`` lost 0.54
+ns of hold slack from global routing to its finished layout in its fourth
+run and takes 0.6 ns. These runs started with commit 955dc2c. ``mdt_reg``
+met every target with 0.2 ns and keeps it.
 The repair-buffer limit is raised from the default 20 % of the instances
 because the hold repair of the port paths alone needs more than that in a
 small unit (815 repair buffers of 1,837 cells, nearly all for hold, in the
