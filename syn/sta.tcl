@@ -94,17 +94,25 @@ proc write_flop_inputs { path } {
     puts $fh "class\t$unit\t[llength $instances]\t[join $::flop_inputs($unit) ,]"
     foreach instance [lsort $instances] {
       foreach port $::flop_inputs($unit) {
-        set pin [get_pins -quiet $instance/$port]
-        if { [llength $pin] != 1 || [get_property $pin direction] ne "input" } {
+        # A bus port gives one row per bit
+        set pins [get_pins -quiet $instance/$port]
+        if { [llength $pins] == 0 } {
           puts $fh "input\t$instance/$port\t0\t-\t-\t0\t-"
           continue
         }
-        lassign [trace_driver $pin] count driver ref_name buffers
-        set flop [dict exists $flop_outputs $driver]
-        if { $buffers eq "" } {
-          set buffers "-"
+        foreach pin $pins {
+          set name [get_full_name $pin]
+          if { [get_property $pin direction] ne "input" } {
+            puts $fh "input\t$name\t0\t-\t-\t0\t-"
+            continue
+          }
+          lassign [trace_driver $pin] count driver ref_name buffers
+          set flop [dict exists $flop_outputs $driver]
+          if { $buffers eq "" } {
+            set buffers "-"
+          }
+          puts $fh "input\t$name\t$count\t$driver\t$ref_name\t$flop\t[join $buffers ,]"
         }
-        puts $fh "input\t$instance/$port\t$count\t$driver\t$ref_name\t$flop\t[join $buffers ,]"
       }
     }
   }

@@ -153,7 +153,7 @@ def flop_inputs(out_dir, corner):
             fields = raw.rstrip("\n").split("\t")
             if fields[0] == "class" and len(fields) == 4:
                 classes[fields[1]] = {"instances": int(fields[2]),
-                                      "ports": fields[3].split(","), "rows": 0}
+                                      "ports": fields[3].split(",")}
             elif fields[0] == "input" and len(fields) == 7:
                 rows.append(fields[1:] + [number])
             else:
@@ -168,12 +168,17 @@ def flop_inputs(out_dir, corner):
         if not entry["instances"]:
             print(f"{corner}   FAIL no instance of {unit} in the netlist")
             failures += 1
+
+    # Group the bits of a bus port, a port with one bit keeps its own line
+    ports = {}
     for pin, count, driver, cell, flop, buffers, number in rows:
-        instance = pin.rsplit("/", 1)[0]
+        instance, port = pin.rsplit("/", 1)
         unit = hierarchy.get(instance)
         if unit not in classes:
             raise ReportError(f"{path}:{number}: {instance} is no instance of a class")
-        classes[unit]["rows"] += 1
+        port = port.split("[", 1)[0]
+        if port not in classes[unit]["ports"]:
+            raise ReportError(f"{path}:{number}: {port} is not listed for {unit}")
         driver_unit = unit_of(driver, hierarchy) if driver != "-" else "-"
         problems = []
         if count != "1":
@@ -182,13 +187,39 @@ def flop_inputs(out_dir, corner):
             problems.append(f"driven by {cell}, not a flip-flop output")
         if count == "1" and (driver_unit not in UNITS or driver_unit == unit):
             problems.append(f"driver in {driver_unit}, not in another unit")
-        between = "no buffer" if buffers == "-" else f"through buffers {buffers}"
-        verdict = "FAIL " + ", ".join(problems) if problems else "PASS"
-        print(f"{corner}   {pin} from {driver} ({cell}, {driver_unit}), {between}: {verdict}")
-        failures += bool(problems)
+        ports.setdefault((instance, port), []).append(
+            (pin, driver, cell, driver_unit, buffers, problems))
+
     for unit, entry in classes.items():
-        if entry["rows"] != entry["instances"] * len(entry["ports"]):
-            raise ReportError(f"{path}: {unit} lists {entry['rows']} inputs")
+        instances = sorted({key[0] for key in ports if hierarchy.get(key[0]) == unit})
+        if len(instances) != entry["instances"]:
+            raise ReportError(f"{path}: {unit} lists {len(instances)} of "
+                              f"{entry['instances']} instances")
+        for instance in instances:
+            missing = [port for port in entry["ports"] if (instance, port) not in ports]
+            if missing:
+                raise ReportError(f"{path}: {instance} lists no row for {' '.join(missing)}")
+
+    for (instance, port), bits in sorted(ports.items()):
+        if len(bits) == 1:
+            pin, driver, cell, driver_unit, buffers, problems = bits[0]
+            between = "no buffer" if buffers == "-" else f"through buffers {buffers}"
+            verdict = "FAIL " + ", ".join(problems) if problems else "PASS"
+            print(f"{corner}   {pin} from {driver} ({cell}, {driver_unit}), {between}: "
+                  f"{verdict}")
+            failures += bool(problems)
+            continue
+        bad = [bit for bit in bits if bit[5]]
+        units = sorted({bit[3] for bit in bits})
+        buffered = sum(bit[4] != "-" for bit in bits)
+        between = "no buffer" if not buffered else f"{buffered} through buffers"
+        verdict = f"FAIL {len(bad)} of {len(bits)} bits" if bad else "PASS"
+        print(f"{corner}   {instance}/{port}: {len(bits)} bits from flip-flops of "
+              f"{', '.join(units)}, {between}: {verdict}")
+        for pin, driver, cell, driver_unit, buffers, problems in bad:
+            print(f"{corner}     {pin} from {driver} ({cell}, {driver_unit}): "
+                  f"FAIL {', '.join(problems)}")
+        failures += len(bad)
     return failures
 
 

@@ -47,7 +47,7 @@ run_case() {
 }
 
 empty=$(waiver_file empty "# no waiver")
-base=(rst_sync.v sch.v reg.v)
+base=(rst_sync.v sch.v reg.v pk.v wr.v)
 unclocked_pin=u_reg/reg_run_reg/CLK
 unclocked_end=u_reg/reg_run_reg/D
 
@@ -57,18 +57,20 @@ run_case buffered 0 "$empty" 'u_reg/sch_busy from u_sch/sch_busy_r_reg/Q .*throu
   "${base[@]}" top_buffered.v
 run_case gated 2 "$empty" 'u_reg/sch_busy from sch_busy_gate/X (sg13g2_and2_1, top).*FAIL' \
   "${base[@]}" top_gated.v
+run_case bus_gated 2 "$empty" 'u_wr/reg_ring_base\[1\] from reg_ring_base_gate/X (sg13g2_and2_1, top).*FAIL' \
+  "${base[@]}" top_bus_gated.v
 run_case inverted 2 "$empty" 'u_reg/sch_running from u_sch/sch_run_inv/Y .*FAIL' \
-  rst_sync.v sch_inverted.v reg.v top.v
+  rst_sync.v sch_inverted.v reg.v pk.v wr.v top.v
 run_case unclocked 2 "$empty" "unclocked $unclocked_pin" \
-  rst_sync.v sch.v reg_unclocked.v top.v
+  rst_sync.v sch.v reg_unclocked.v pk.v wr.v top.v
 run_case loop 2 "$empty" 'loops 1 loop(s) through u_reg/reg_loop' \
-  rst_sync.v sch.v reg_loop.v top.v
+  rst_sync.v sch.v reg_loop.v pk.v wr.v top.v
 run_case raw_reset 2 "$empty" 'FAIL rst_n reaches u_reg/reg_run_reg/RESET_B' \
   "${base[@]}" top_raw_reset.v
 run_case waived 0 \
   "$(waiver_file waived "unclocked $unclocked_pin clocked by psel in this case" \
     "unconstrained $unclocked_end captured by the unclocked flop")" \
-  'unclocked: 1 (1 waived)' rst_sync.v sch.v reg_unclocked.v top.v
+  'unclocked: 1 (1 waived)' rst_sync.v sch.v reg_unclocked.v pk.v wr.v top.v
 run_case stale 2 \
   "$(waiver_file stale "unconstrained u_reg/no_such_reg/D left over from an older netlist")" \
   'FAIL stale waiver' "${base[@]}" top.v

@@ -19,6 +19,14 @@ module mdt_top (
   wire sch_running;
   wire sch_busy;
   wire sch_busy_gated;
+  wire pk_rec_valid;
+  wire [1:0] pk_rec_data;
+  wire sch_wr_frame_valid;
+  wire sch_wr_frame;
+  wire [1:0] reg_ring_base;
+  wire reg_ring_size;
+  wire reg_ring_tail;
+  wire reg_ring_cfg_wr;
 
   mdt_rst_sync u_rst_sync (
       .clk(clk),
@@ -46,5 +54,31 @@ module mdt_top (
       .sch_tpl_job(sch_tpl_job),
       .sch_running(sch_running),
       .sch_busy(sch_busy_gated)
+  );
+  mdt_pk u_pk (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .sch_go(sch_go),
+      .pk_rec_valid(pk_rec_valid),
+      .pk_rec_data(pk_rec_data),
+      .sch_wr_frame_valid(sch_wr_frame_valid),
+      .sch_wr_frame(sch_wr_frame),
+      .reg_ring_base(reg_ring_base),
+      .reg_ring_size(reg_ring_size),
+      .reg_ring_tail(reg_ring_tail),
+      .reg_ring_cfg_wr(reg_ring_cfg_wr)
+  );
+  mdt_wr u_wr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .pk_rec_valid(pk_rec_valid),
+      .pk_rec_data(pk_rec_data),
+      .sch_wr_frame_valid(sch_wr_frame_valid),
+      .sch_wr_frame(sch_wr_frame),
+      .reg_ring_base(reg_ring_base),
+      .reg_ring_size(reg_ring_size),
+      .reg_ring_tail(reg_ring_tail),
+      .reg_ring_cfg_wr(reg_ring_cfg_wr),
+      .wr_busy()
   );
 endmodule
