@@ -119,6 +119,27 @@ proc write_flop_inputs { path } {
   close $fh
 }
 
+# Lib cell and lib pin of every pin that check_setup lists, for the waivers
+# that name lib cells
+proc write_item_cells { report path } {
+  set in [open $report r]
+  set fh [open $path w]
+  while { [gets $in line] >= 0 } {
+    if { ![string match "  *" $line] } {
+      continue
+    }
+    set name [string trim $line]
+    set pin [get_pins -quiet $name]
+    if { [llength $pin] != 1 } {
+      continue
+    }
+    set cell [get_cells -of_objects $pin]
+    puts $fh "$name\t[get_property $cell ref_name]\t[get_property $pin lib_pin_name]"
+  }
+  close $in
+  close $fh
+}
+
 # Loads of rst_n, whose paths the SDC declares false
 proc write_reset_loads { path } {
   set async_pins [dict create]
@@ -191,6 +212,7 @@ proc run_corner { } {
   if { $checks } {
     check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
       -multiple_clock -no_clock -loops -generated_clocks > $out_dir/${corner}_check_setup.txt
+    write_item_cells $out_dir/${corner}_check_setup.txt $out_dir/${corner}_item_cells.txt
     set fh [open $out_dir/${corner}_endpoints.txt w]
     puts $fh "register_data_pins [llength [all_registers -data_pins]]"
     puts $fh "input_ports [llength [all_inputs]]"

@@ -29,32 +29,87 @@ ENDPOINTS = re.compile(r"^(register_data_pins|input_ports|output_ports) (\d+)$")
 # Waivers
 # ----------------------------------------------------------------------------
 class Waiver:
-    def __init__(self, path, number, category, pattern, reason):
-        self.where = f"{path}:{number}"
+    def __init__(self, where, category, name, reason, cells):
+        self.where = where
         self.category = category
-        self.pattern = pattern
-        self.regex = re.compile("^" + re.escape(pattern).replace(r"\*", ".*") + "$")
+        self.name = name
         self.reason = reason
+        self.cells = cells
+        if cells is None:
+            self.pin = None
+            if "*" in name:
+                raise ReportError(f"{where}: a waiver without a cell set names one "
+                                  f"item in full, not {name}")
+        else:
+            pattern = name.split(":", 1)[1]
+            self.pin = re.compile("^" + re.escape(pattern).replace(r"\*", ".*") + "$")
         self.hits = {}
+        self.cell_hits = set()
+
+    def matches(self, item, item_cells):
+        if self.cells is None:
+            return item == self.name
+        if item not in item_cells:
+            return False
+        cell, pin = item_cells[item]
+        if cell in self.cells and self.pin.match(pin):
+            self.cell_hits.add(cell)
+            return True
+        return False
 
 
 def load_waivers(path):
     if not os.path.isfile(path):
         raise ReportError(f"missing waiver list {path}")
-    waivers = []
+    sets = {}
+    lines = []
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.strip()
             if not line or line.startswith("#"):
                 continue
+            fields = line.split()
+            where = f"{path}:{number}"
+            if fields[0] == "cells":
+                if len(fields) < 3:
+                    raise ReportError(f"{where}: a cell set needs a name and lib cells")
+                sets.setdefault(fields[1], set()).update(fields[2:])
+                continue
             fields = line.split(None, 2)
             if len(fields) < 3 or len(fields[2].split()) < 3:
-                raise ReportError(f"{path}:{number}: a waiver needs a category, "
+                raise ReportError(f"{where}: a waiver needs a category, "
                                   f"a name and a written reason")
             if fields[0] not in NAMES:
-                raise ReportError(f"{path}:{number}: unknown category {fields[0]}")
-            waivers.append(Waiver(path, number, *fields))
+                raise ReportError(f"{where}: unknown category {fields[0]}")
+            lines.append((where, *fields))
+    waivers = []
+    used = set()
+    for where, category, name, reason in lines:
+        cells = None
+        if ":" in name:
+            set_name = name.split(":", 1)[0]
+            if set_name not in sets:
+                raise ReportError(f"{where}: unknown cell set {set_name}")
+            cells = sets[set_name]
+            used.add(set_name)
+        waivers.append(Waiver(where, category, name, reason, cells))
+    unused = sorted(set(sets) - used)
+    if unused:
+        raise ReportError(f"{path}: cell set {' '.join(unused)} is named by no waiver")
     return waivers
+
+
+def load_item_cells(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    item_cells = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            fields = raw.rstrip("\n").split("\t")
+            if len(fields) != 3 or not all(fields):
+                raise ReportError(f"{path}:{number}: unparsed line: {raw.strip()}")
+            item_cells[fields[0]] = (fields[1], fields[2])
+    return item_cells
 
 
 # ----------------------------------------------------------------------------
@@ -116,6 +171,7 @@ def parse_endpoints(path):
 
 def untimed(out_dir, corner, waivers):
     items = parse_check_setup(os.path.join(out_dir, f"{corner}_check_setup.txt"))
+    item_cells = load_item_cells(os.path.join(out_dir, f"{corner}_item_cells.txt"))
     counts = parse_endpoints(os.path.join(out_dir, f"{corner}_endpoints.txt"))
     print(f"{corner} checked {counts['register_data_pins']:,} register input pins, "
           f"{counts['input_ports']} input and {counts['output_ports']} output ports")
@@ -124,7 +180,7 @@ def untimed(out_dir, corner, waivers):
         open_items = []
         for item in items[name]:
             waiver = next((w for w in waivers
-                           if w.category == name and w.regex.match(item)), None)
+                           if w.category == name and w.matches(item, item_cells)), None)
             if waiver is None:
                 open_items.append(item)
             else:
@@ -268,11 +324,15 @@ def main():
             failures += reset_loads(args.out_dir, corner)
         for waiver in waivers:
             hits = sum(len(v) for v in waiver.hits.values())
-            print(f"waiver {waiver.category} {waiver.pattern}: {hits} match(es), "
+            print(f"waiver {waiver.category} {waiver.name}: {hits} match(es), "
                   f"{waiver.reason}")
             if not hits:
                 print(f"FAIL stale waiver {waiver.where} matches nothing")
                 failures += 1
+            elif waiver.cells is not None:
+                for cell in sorted(waiver.cells - waiver.cell_hits):
+                    print(f"FAIL stale waiver {waiver.where} matches no pin of {cell}")
+                    failures += 1
     except (ReportError, OSError, ValueError) as error:
         print(f"sta_check: {error}", file=sys.stderr)
         return 1

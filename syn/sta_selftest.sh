@@ -75,6 +75,33 @@ run_case stale 2 \
   "$(waiver_file stale "unconstrained u_reg/no_such_reg/D left over from an older netlist")" \
   'FAIL stale waiver' "${base[@]}" top.v
 
+# SRAM test inputs, waived by lib cell and pin name
+sp=RM_IHPSG13_1P_256x8_c3_bm_bist
+tp=RM_IHPSG13_2P_512x16_c2_bm_bist
+bist=(
+  "unconstrained sram:A_BIST_ADDR[*] test address, ignored while A_BIST_EN is tied low"
+  "unconstrained sram:A_BIST_DIN[*] test write data, ignored while A_BIST_EN is tied low"
+  "unconstrained sram:A_BIST_BM[*] test bit mask, ignored while A_BIST_EN is tied low"
+  "unconstrained sram_2p:B_BIST_ADDR[*] test address, ignored while B_BIST_EN is tied low"
+  "unconstrained sram_2p:B_BIST_DIN[*] test write data, ignored while B_BIST_EN is tied low"
+  "unconstrained sram_2p:B_BIST_BM[*] test bit mask, ignored while B_BIST_EN is tied low"
+)
+ram=("${base[@]}" ram.v top_ram.v)
+
+run_case bist_waived 0 \
+  "$(waiver_file bist_waived "cells sram $sp $tp" "cells sram_2p $tp" "${bist[@]}")" \
+  'unconstrained: 106 (106 waived)' "${ram[@]}"
+run_case bist_other_cell 2 \
+  "$(waiver_file bist_other_cell "cells sram $sp" "cells sram_2p $tp" "${bist[@]}")" \
+  "unconstrained u_ram_tp/u_macro/A_BIST_ADDR\\[0\\]$" "${ram[@]}"
+run_case bist_stale 2 \
+  "$(waiver_file bist_stale "cells sram $sp $tp RM_IHPSG13_1P_1024x64_c2_bm_bist" \
+    "cells sram_2p $tp" "${bist[@]}")" \
+  'FAIL stale waiver .* matches no pin of RM_IHPSG13_1P_1024x64_c2_bm_bist' "${ram[@]}"
+run_case wildcard 1 \
+  "$(waiver_file wildcard "unconstrained *u_macro/A_BIST_ADDR[*] test address, ignored while A_BIST_EN is tied low")" \
+  'names one item in full' "${ram[@]}"
+
 if [ "$fail" -ne 0 ]; then
   echo "SELFTEST FAIL"
   exit 1
