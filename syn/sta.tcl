@@ -160,6 +160,165 @@ proc write_reset_loads { path } {
   close $fh
 }
 
+# ----------------------------------------------------------------------------
+# Synchronized reset
+# ----------------------------------------------------------------------------
+# Clock pin and the clock-to-output delay and transition of a flip-flop
+proc clock_to_output { q_pin } {
+  set clock_pins [dict create]
+  foreach pin [all_registers -clock_pins] {
+    dict set clock_pins [get_full_name $pin] 1
+  }
+  foreach edge [get_timing_edges -to $q_pin] {
+    set from [get_property $edge from_pin]
+    if { [dict exists $clock_pins [get_full_name $from]] } {
+      return [list $from [get_property $edge delay_max_rise] [get_property $edge delay_max_fall] \
+                [get_property $q_pin slew_max_rise] [get_property $q_pin slew_max_fall]]
+    }
+  }
+  error "no clock-to-output arc at [get_full_name $q_pin]"
+}
+
+# Worst slack, checked endpoints and endpoints below a bound
+proc reset_checks { kind delay ends margin } {
+  set paths [find_timing_paths -path_delay $delay -to $ends -group_path_count 10000000 \
+    -endpoint_path_count 1 -sort_by_slack]
+  if { [llength $paths] == 0 } {
+    return "$kind\t0\t-\t-\t0\t0"
+  }
+  set below_margin 0
+  set below_zero 0
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if { $slack < $margin } {
+      incr below_margin
+    }
+    if { $slack < 0.0 } {
+      incr below_zero
+    }
+  }
+  set worst [lindex $paths 0]
+  set endpoint [get_full_name [get_property $worst endpoint]]
+  return [format "%s\t%d\t%.3f\t%s\t%d\t%d" $kind [llength $paths] \
+            [get_property $worst slack] $endpoint $below_margin $below_zero]
+}
+
+# Recovery and removal from the synchronizer output. The reset net has no
+# buffer tree before placement and drives every reset pin, so its driver
+# takes the delay and transition of the synchronizer's first flip-flop,
+# the same cell with one load, and the net itself has no delay.
+proc write_reset_timing { path report margin } {
+  set instances {}
+  foreach cell [get_cells -hierarchical -filter "is_hierarchical==1" *] {
+    if { [cell_module $cell] eq "mdt_rst_sync" } {
+      lappend instances [get_full_name $cell]
+    }
+  }
+  if { [llength $instances] != 1 } {
+    error "[llength $instances] instances of mdt_rst_sync"
+  }
+  set sync [lindex $instances 0]
+  set register_outputs [dict create]
+  foreach pin [all_registers -output_pins] {
+    dict set register_outputs [get_full_name $pin] 1
+  }
+
+  # Output flip-flop and first flip-flop of the synchronizer
+  lassign [trace_driver [get_pins $sync/rst_sync_n]] count driver ref_name buffers
+  if { $count != 1 || $buffers ne "" || ![dict exists $register_outputs $driver] } {
+    error "$sync/rst_sync_n is not driven straight from a flip-flop"
+  }
+  set driver_pin [get_pins $driver]
+  set driver_cell [get_cells -of_objects $driver_pin]
+  set first {}
+  foreach pin [get_pins -of_objects $driver_cell -filter "direction==input"] {
+    lassign [trace_driver $pin] count source source_ref buffers
+    if { $count == 1 && [dict exists $register_outputs $source] && $source ne $driver } {
+      set first $source
+      set first_ref $source_ref
+    }
+  }
+  if { $first eq "" || $first_ref ne $ref_name } {
+    error "the synchronizer output $driver has no first flip-flop of the same cell"
+  }
+
+  # Ideal reset net
+  set fh [open $path w]
+  lassign [clock_to_output [get_pins $first]] first_clock delay_rise delay_fall slew_rise slew_fall
+  lassign [clock_to_output $driver_pin] driver_clock
+  set_assigned_delay -cell -rise -from $driver_clock -to $driver_pin $delay_rise
+  set_assigned_delay -cell -fall -from $driver_clock -to $driver_pin $delay_fall
+  set_assigned_transition -rise $slew_rise $driver_pin
+  set_assigned_transition -fall $slew_fall $driver_pin
+  puts $fh "margin\t$margin"
+
+  # Where every asynchronous pin is driven from
+  set reached [dict create]
+  foreach pin [get_fanout -from $driver_pin -flat -endpoints_only] {
+    dict set reached [get_full_name $pin] 1
+  }
+  puts $fh "synchronizer\t$sync\t$driver\t$ref_name"
+  puts $fh [format "model\t%s\t%.4f\t%.4f\t%.4f\t%.4f" $first $delay_rise $delay_fall \
+              $slew_rise $slew_fall]
+  set clocked [dict create]
+  foreach pin [all_registers -clock [all_clocks] -async_pins] {
+    dict set clocked [get_full_name $pin] 1
+  }
+  set ends {}
+  set counts [dict create synchronized 0 unclocked 0 synchronizer 0 tied 0 other 0]
+  foreach pin [all_registers -async_pins] {
+    set name [get_full_name $pin]
+    if { [dict exists $reached $name] } {
+      dict unset reached $name
+      if { [dict exists $clocked $name] } {
+        dict incr counts synchronized
+        lappend ends $pin
+      } else {
+        dict incr counts unclocked
+      }
+    } elseif { [string first "$sync/" $name] == 0 } {
+      dict incr counts synchronizer
+    } elseif { [sta::pin_sim_logic_value $pin] eq "1" } {
+      dict incr counts tied
+    } else {
+      dict incr counts other
+      set sources {}
+      foreach source [get_fanin -to $pin -flat -pin_levels 1] {
+        if { [get_full_name $source] ne $name } {
+          lappend sources [get_full_name $source]
+        }
+      }
+      puts $fh "other\t$name\t[join $sources ,]"
+    }
+  }
+  foreach name [lsort [dict keys $reached]] {
+    puts $fh "data\t$name"
+  }
+  foreach kind {synchronized unclocked synchronizer tied other} {
+    puts $fh "async\t$kind\t[dict get $counts $kind]"
+  }
+
+  # Cells between the synchronizer and the reset pins
+  foreach pin [get_fanout -from $driver_pin -flat] {
+    if { [get_property $pin is_hierarchical] || [get_property $pin direction] ne "output" } {
+      continue
+    }
+    set cell [get_cells -of_objects $pin]
+    if { [get_full_name $pin] ne $driver } {
+      puts $fh "cell\t[get_full_name $cell]\t[get_property $cell ref_name]"
+    }
+  }
+
+  set ::sta_recovery_removal_checks_enabled 1
+  if { [llength $ends] > 0 } {
+    puts $fh [reset_checks recovery max $ends $margin]
+    puts $fh [reset_checks removal min $ends $margin]
+    report_checks -path_delay max -to $ends -digits 3 -fields {fanout cap slew} > ${report}_recovery.rpt
+    report_checks -path_delay min -to $ends -digits 3 -fields {fanout cap slew} > ${report}_removal.rpt
+  }
+  close $fh
+}
+
 proc run_corner { } {
   global top netlist sdc corner out_dir count margin cap checks cell_dir cell_lib sram_dir sram_view
 
@@ -190,8 +349,8 @@ proc run_corner { } {
   link_design $top
   read_sdc $sdc
 
-  # Resets are unbuffered before placement, so recovery and removal wait for
-  # the layout run and only data pins are timed here.
+  # Recovery and removal are timed after the data paths, on an ideal reset
+  # net (write_reset_timing)
   set ::sta_recovery_removal_checks_enabled 0
 
   # Disjoint groups, the SRAM macros count as registers
@@ -248,6 +407,12 @@ proc run_corner { } {
   report_checks -path_delay max -digits 3 -fields {fanout cap slew} \
     > $out_dir/${corner}_setup_worst.rpt
   report_checks -path_delay min -digits 3 > $out_dir/${corner}_hold_worst.rpt
+
+  # The data paths above are timed without the reset pins
+  if { $checks } {
+    write_reset_timing $out_dir/${corner}_reset.txt $out_dir/${corner} $margin
+    puts "STA $corner reset written"
+  }
   report_worst_slack -max -digits 3
   report_worst_slack -min -digits 3
   puts "STA $corner done"

@@ -309,6 +309,82 @@ def reset_loads(out_dir, corner):
     return failures
 
 
+# ----------------------------------------------------------------------------
+# Synchronized reset
+# ----------------------------------------------------------------------------
+def reset_timing(out_dir, corner):
+    path = os.path.join(out_dir, f"{corner}_reset.txt")
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    single = {}
+    counts = {}
+    lists = {"other": [], "data": [], "cell": []}
+    widths = {"margin": 2, "synchronizer": 4, "model": 6, "recovery": 6, "removal": 6}
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            fields = raw.rstrip("\n").split("\t")
+            kind = fields[0]
+            if kind in widths and len(fields) == widths[kind] and kind not in single:
+                single[kind] = fields[1:]
+            elif kind == "async" and len(fields) == 3 and fields[2].isdigit():
+                counts[fields[1]] = int(fields[2])
+            elif kind in lists and len(fields) in (2, 3):
+                lists[kind].append(fields[1:])
+            else:
+                raise ReportError(f"{path}:{number}: unparsed line: {raw.strip()}")
+    kinds = ["synchronized", "unclocked", "synchronizer", "tied", "other"]
+    missing = [kind for kind in widths if kind not in single and kind not in
+               ("recovery", "removal")] + [kind for kind in kinds if kind not in counts]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+
+    margin = float(single["margin"][0])
+    sync, driver, cell = single["synchronizer"]
+    first, delay_rise, delay_fall, slew_rise, slew_fall = single["model"]
+    print(f"{corner} synchronized reset from {driver} ({cell}) on an ideal net: "
+          f"{delay_rise}/{delay_fall} ns clock to output and {slew_rise}/{slew_fall} ns "
+          f"transition (rise/fall) of {first}")
+    print(f"{corner} asynchronous pins: {counts['synchronized']:,} from {sync}, "
+          f"{counts['unclocked']} more from it on unclocked registers, "
+          f"{counts['synchronizer']} inside it, {counts['tied']:,} tied inactive, "
+          f"{counts['other']} from elsewhere")
+    failures = 0
+    for name, source in lists["other"]:
+        print(f"{corner}   FAIL {name} reset from {source}, not from {sync}")
+        failures += 1
+    if len(lists["other"]) != counts["other"]:
+        raise ReportError(f"{path}: {counts['other']} other pins, "
+                          f"{len(lists['other'])} listed")
+    for name, ref_name in lists["cell"]:
+        print(f"{corner}   {name} ({ref_name}) between {sync} and the reset pins")
+    for (name,) in lists["data"]:
+        print(f"{corner}   {name} takes the synchronized reset as data")
+    if not counts["synchronized"]:
+        print(f"{corner}   FAIL no reset pin is driven from {sync}")
+        return failures + 1
+
+    for kind in ("recovery", "removal"):
+        if kind not in single:
+            raise ReportError(f"{path}: no {kind}")
+        checked, worst, endpoint, below_margin, below_zero = single[kind]
+        checked = int(checked)
+        if checked != counts["synchronized"]:
+            print(f"{corner}   FAIL {counts['synchronized'] - checked} reset pins "
+                  f"without a {kind} check")
+            failures += 1
+        if kind == "recovery":
+            below = int(below_margin)
+            verdict = f"FAIL {below} below" if below else "PASS"
+            print(f"{corner} recovery at {checked:,} reset pins: worst {worst} ns at "
+                  f"{endpoint}, rule at least {margin:.1f} ns: {verdict}")
+            failures += bool(below)
+        else:
+            print(f"{corner} removal at {checked:,} reset pins: worst {worst} ns at "
+                  f"{endpoint}, {int(below_zero):,} below 0 ns (listed, "
+                  f"no rule before placement)")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description="Untimed paths and flop-driven inputs")
     parser.add_argument("out_dir")
@@ -322,6 +398,7 @@ def main():
             failures += untimed(args.out_dir, corner, waivers)
             failures += flop_inputs(args.out_dir, corner)
             failures += reset_loads(args.out_dir, corner)
+            failures += reset_timing(args.out_dir, corner)
         for waiver in waivers:
             hits = sum(len(v) for v in waiver.hits.values())
             print(f"waiver {waiver.category} {waiver.name}: {hits} match(es), "

@@ -67,6 +67,12 @@ run_case loop 2 "$empty" 'loops 1 loop(s) through u_reg/reg_loop' \
   rst_sync.v sch.v reg_loop.v pk.v wr.v top.v
 run_case raw_reset 2 "$empty" 'FAIL rst_n reaches u_reg/reg_run_reg/RESET_B' \
   "${base[@]}" top_raw_reset.v
+run_case reset 0 "$empty" 'recovery at 15 reset pins: .*rule at least 3.0 ns: PASS' \
+  "${base[@]}" top.v
+run_case reset_delay 2 "$empty" 'recovery at 15 reset pins: .*rule at least 3.0 ns: FAIL 1 below' \
+  "${base[@]}" top_reset_delay.v
+run_case reset_other 2 "$empty" 'FAIL u_reg/reg_run_reg/RESET_B reset from psel' \
+  "${base[@]}" top_data_reset.v
 run_case waived 0 \
   "$(waiver_file waived "unclocked $unclocked_pin clocked by psel in this case" \
     "unconstrained $unclocked_end captured by the unclocked flop")" \
