@@ -80,9 +80,10 @@ help:
 	@echo "make test-<bench> | bench-<bench> | run-<bench>.<case>"
 	@echo "make coverage | coverage-report | mutants | sdf-sqnr | top-latency | chain-bound"
 	@echo "make formal | formal-hst | formal-sch | formal-pil"
-	@echo "make synth | synth-report | sta | sta-selftest | mul-study | pnr | pnr-report (outside CI)"
+	@echo "make synth | synth-report | sta | mul-study | pnr | pnr-report (outside CI)"
 	@echo "make gls | gls-netlist | gls-cells | gls-expect | gls-reset | gls-frames (outside CI)"
 	@echo "make ram-check (SRAM wrappers against the PDK macro models, in make check)"
+	@echo "make sta-selftest (timing checks of make sta on small netlists, in make check)"
 	@echo "benches: $(BENCHES)"
 
 list:

@@ -47,7 +47,7 @@ status_of() {
 }
 
 # Tools
-for tool in verilator slang yosys python3; do
+for tool in verilator slang yosys python3 sta; do
   command -v "$tool" > /dev/null 2>&1
   record "tool $tool" $?
 done
@@ -76,6 +76,7 @@ done
 launch sdf_model python3 dv/model/sdf_fixed.py --selftest
 launch syn_report python3 dv/tests/syn_report_test.py
 launch runner python3 dv/tests/run_tests_test.py
+launch sta_selftest make --no-print-directory BUILD="$build" sta-selftest
 launch ram_check make --no-print-directory BUILD="$build" ram-check
 
 launch mutants env MUTANT_JOBS="$jobs" \
@@ -118,6 +119,11 @@ record "transforms model self-check" "$(status_of sdf_model)"
 grep -E '^SELFTEST FAIL' "$build/syn_report.out"
 tail -1 "$build/syn_report.out"
 record "synthesis report self-test" "$(status_of syn_report)"
+
+# Timing checks of make sta on the small netlists
+grep -E '^SELFTEST FAIL' "$build/sta_selftest.out"
+tail -1 "$build/sta_selftest.out"
+record "timing check self-test" "$(status_of sta_selftest)"
 
 # Verdicts of the test runner and the coverage report's choice of files
 grep -E '^SELFTEST FAIL' "$build/runner.out"
@@ -169,7 +175,7 @@ fi
 
 # Wall time of each step
 echo "wall time (s):" \
-  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model syn_report runner test coverage mutants; do
+  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model syn_report sta_selftest runner test coverage mutants; do
       printf '%s %s ' "$name" "$(cat "$build/$name.time" 2> /dev/null || echo '?')"
     done) "check $(($(date +%s) - start))"
 

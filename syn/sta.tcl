@@ -49,7 +49,9 @@ proc cell_module { cell } {
   return [lindex [split [string trimleft [get_property $cell ref_name] "\\"] "\$"] 0]
 }
 
-# Follow a pin back through buffers to the output pin that drives it
+# Follow a pin back through buffers to the output pin that drives it. A
+# constant has no timing arc back to its tie cell and is given as 1'b0 or
+# 1'b1.
 proc trace_driver { sink } {
   set buffers {}
   for { set step 0 } { $step < 16 } { incr step } {
@@ -57,6 +59,12 @@ proc trace_driver { sink } {
     foreach pin [get_fanin -to $sink -flat -pin_levels 1] {
       if { $pin ne $sink && [get_property $pin direction] ne "input" } {
         lappend drivers $pin
+      }
+    }
+    if { [llength $drivers] == 0 } {
+      set value [sta::pin_sim_logic_value $sink]
+      if { $value eq "0" || $value eq "1" } {
+        return [list 1 "1'b$value" constant $buffers]
       }
     }
     if { [llength $drivers] != 1 } {

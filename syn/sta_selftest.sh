@@ -59,6 +59,8 @@ run_case gated 2 "$empty" 'u_reg/sch_busy from sch_busy_gate/X (sg13g2_and2_1, t
   "${base[@]}" top_gated.v
 run_case bus_gated 2 "$empty" 'u_wr/reg_ring_base\[1\] from reg_ring_base_gate/X (sg13g2_and2_1, top).*FAIL' \
   "${base[@]}" top_bus_gated.v
+run_case tied 0 "$empty" 'u_wr/pk_rec_data: 2 bits, 1 from flip-flops of mdt_pk, 1 tied to a constant, 1 through buffers: PASS' \
+  "${base[@]}" top_tied.v
 run_case inverted 2 "$empty" 'u_reg/sch_running from u_sch/sch_run_inv/Y .*FAIL' \
   rst_sync.v sch_inverted.v reg.v pk.v wr.v top.v
 run_case unclocked 2 "$empty" "unclocked $unclocked_pin" \

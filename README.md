@@ -55,14 +55,16 @@ and the known issues.
 ## Building and testing
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-Icarus Verilog for `make gls` and, for the flow targets, the OpenROAD flow
-with OpenSTA and the IHP SG13G2 platform. NumPy
+OpenSTA with the IHP SG13G2 cell and SRAM views for the self-test of the
+timing checks, Icarus Verilog for `make gls` and, for the flow targets, the
+OpenROAD flow with the IHP SG13G2 platform. NumPy
 and SciPy are used by the float models.
 
 Test command: `make check`, which runs `make lint`, `make elab`, the three
 proofs of `make formal`, the self-check of the bit-exact transforms model,
-the self-tests of the synthesis area report and of the test runner's
-verdicts, `make ram-check`,
+the self-tests of the synthesis area report, of the timing checks of
+`make sta` (`make sta-selftest`) and of the test runner's verdicts,
+`make ram-check`,
 every test case with two seeds of the random initial state and with line and
 cover-point coverage, `make coverage-report` and `make mutants`, and ends
 with a line `N passed, N failed`. `.ci/run` installs the Python packages and
