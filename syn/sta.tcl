@@ -114,6 +114,12 @@ proc write_flop_inputs { path } {
             puts $fh "input\t$name\t0\t-\t-\t0\t-"
             continue
           }
+          # A bit that nothing reads inside the unit has no timing path
+          set inner [get_nets -quiet $name]
+          if { [llength $inner] == 1 && [llength [get_pins -quiet -of_objects $inner]] == 0 } {
+            puts $fh "input\t$name\t1\t-\tunloaded\t0\t-"
+            continue
+          }
           lassign [trace_driver $pin] count driver ref_name buffers
           set flop [dict exists $flop_outputs $driver]
           if { $buffers eq "" } {
@@ -415,14 +421,14 @@ proc run_corner { } {
   report_checks -path_delay max -digits 3 -fields {fanout cap slew} \
     > $out_dir/${corner}_setup_worst.rpt
   report_checks -path_delay min -digits 3 > $out_dir/${corner}_hold_worst.rpt
+  report_worst_slack -max -digits 3
+  report_worst_slack -min -digits 3
 
   # The data paths above are timed without the reset pins
   if { $checks } {
     write_reset_timing $out_dir/${corner}_reset.txt $out_dir/${corner} $margin
     puts "STA $corner reset written"
   }
-  report_worst_slack -max -digits 3
-  report_worst_slack -min -digits 3
   puts "STA $corner done"
 }
 

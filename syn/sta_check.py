@@ -237,14 +237,14 @@ def flop_inputs(out_dir, corner):
             raise ReportError(f"{path}:{number}: {port} is not listed for {unit}")
         driver_unit = unit_of(driver, hierarchy) if driver != "-" else "-"
         problems = []
-        if cell == "constant":
-            driver_unit = "constant"
+        if cell in ("constant", "unloaded"):
+            driver_unit = cell
         elif count != "1":
             problems.append(f"{count} drivers")
         elif flop != "1":
             problems.append(f"driven by {cell}, not a flip-flop output")
-        if count == "1" and cell != "constant" and (driver_unit not in UNITS
-                                                    or driver_unit == unit):
+        if count == "1" and cell not in ("constant", "unloaded") and (
+                driver_unit not in UNITS or driver_unit == unit):
             problems.append(f"driver in {driver_unit}, not in another unit")
         ports.setdefault((instance, port), []).append(
             (pin, driver, cell, driver_unit, buffers, problems))
@@ -264,20 +264,25 @@ def flop_inputs(out_dir, corner):
             pin, driver, cell, driver_unit, buffers, problems = bits[0]
             between = "no buffer" if buffers == "-" else f"through buffers {buffers}"
             verdict = "FAIL " + ", ".join(problems) if problems else "PASS"
-            source = (f"tied to {driver}" if cell == "constant"
-                      else f"from {driver} ({cell}, {driver_unit})")
+            source = {"constant": f"tied to {driver}",
+                      "unloaded": "read by nothing in the unit"}.get(
+                          cell, f"from {driver} ({cell}, {driver_unit})")
             print(f"{corner}   {pin} {source}, {between}: {verdict}")
             failures += bool(problems)
             continue
         bad = [bit for bit in bits if bit[5]]
         tied = sum(bit[2] == "constant" for bit in bits)
-        units = sorted({bit[3] for bit in bits if bit[2] != "constant" and not bit[5]})
+        unloaded = sum(bit[2] == "unloaded" for bit in bits)
+        units = sorted({bit[3] for bit in bits
+                        if bit[2] not in ("constant", "unloaded") and not bit[5]})
         buffered = sum(bit[4] != "-" for bit in bits)
         between = "no buffer" if not buffered else f"{buffered} through buffers"
-        sources = [f"{len(bits) - tied - len(bad)} from flip-flops of "
+        sources = [f"{len(bits) - tied - unloaded - len(bad)} from flip-flops of "
                    f"{', '.join(units) or '-'}"]
         if tied:
             sources.append(f"{tied} tied to a constant")
+        if unloaded:
+            sources.append(f"{unloaded} read by nothing in the unit")
         verdict = f"FAIL {len(bad)} of {len(bits)} bits" if bad else "PASS"
         print(f"{corner}   {instance}/{port}: {len(bits)} bits, {', '.join(sources)}, "
               f"{between}: {verdict}")

@@ -61,6 +61,8 @@ run_case bus_gated 2 "$empty" 'u_wr/reg_ring_base\[1\] from reg_ring_base_gate/X
   "${base[@]}" top_bus_gated.v
 run_case tied 0 "$empty" 'u_wr/pk_rec_data: 2 bits, 1 from flip-flops of mdt_pk, 1 tied to a constant, 1 through buffers: PASS' \
   "${base[@]}" top_tied.v
+run_case unread 0 "$empty" 'u_wr/sch_wr_frame: 2 bits, 1 from flip-flops of mdt_pk, 1 read by nothing in the unit, no buffer: PASS' \
+  "${base[@]}" top.v
 run_case inverted 2 "$empty" 'u_reg/sch_running from u_sch/sch_run_inv/Y .*FAIL' \
   rst_sync.v sch_inverted.v reg.v pk.v wr.v top.v
 run_case unclocked 2 "$empty" "unclocked $unclocked_pin" \

@@ -21,13 +21,21 @@ module mdt_pk (
   output pk_rec_valid;
   output [1:0] pk_rec_data;
   output sch_wr_frame_valid;
-  output sch_wr_frame;
+  output [1:0] sch_wr_frame;
   output [1:0] reg_ring_base;
   output reg_ring_size;
   output reg_ring_tail;
   output reg_ring_cfg_wr;
   wire [9:0] pk_unused_n;
+  wire pk_low;
 
+  sg13g2_tielo pk_low_cell (
+      .L_LO(pk_low)
+  );
+  sg13g2_buf_1 sch_wr_frame_1_buf (
+      .A(pk_low),
+      .X(sch_wr_frame[1])
+  );
   sg13g2_dfrbp_1 pk_rec_valid_reg (
       .CLK(clk),
       .RESET_B(rst_n),
@@ -60,13 +68,13 @@ module mdt_pk (
       .CLK(clk),
       .RESET_B(rst_n),
       .D(sch_wr_frame_valid),
-      .Q(sch_wr_frame),
+      .Q(sch_wr_frame[0]),
       .Q_N(pk_unused_n[4])
   );
   sg13g2_dfrbp_1 reg_ring_base_0_reg (
       .CLK(clk),
       .RESET_B(rst_n),
-      .D(sch_wr_frame),
+      .D(sch_wr_frame[0]),
       .Q(reg_ring_base[0]),
       .Q_N(pk_unused_n[5])
   );

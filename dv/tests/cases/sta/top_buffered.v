@@ -22,7 +22,7 @@ module mdt_top (
   wire pk_rec_valid;
   wire [1:0] pk_rec_data;
   wire sch_wr_frame_valid;
-  wire sch_wr_frame;
+  wire [1:0] sch_wr_frame;
   wire [1:0] reg_ring_base;
   wire reg_ring_size;
   wire reg_ring_tail;

@@ -20,7 +20,7 @@ module mdt_wr (
   input pk_rec_valid;
   input [1:0] pk_rec_data;
   input sch_wr_frame_valid;
-  input sch_wr_frame;
+  input [1:0] sch_wr_frame;
   input [1:0] reg_ring_base;
   input reg_ring_size;
   input reg_ring_tail;
@@ -47,7 +47,7 @@ module mdt_wr (
       .X(wr_ring_any)
   );
   sg13g2_or2_1 wr_frame_or (
-      .A(sch_wr_frame),
+      .A(sch_wr_frame[0]),
       .B(reg_ring_cfg_wr),
       .X(wr_frame_any)
   );
