@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# sta_check.py : untimed paths and flop-driven unit inputs
+# sta_check.py : untimed paths, flop-driven inputs, synchronized reset
 # ============================================================================
 
 import argparse
@@ -400,7 +400,7 @@ def reset_timing(out_dir, corner):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Untimed paths and flop-driven inputs")
+    parser = argparse.ArgumentParser(description="Untimed paths, flop-driven inputs and reset")
     parser.add_argument("out_dir")
     parser.add_argument("corners", nargs="+")
     parser.add_argument("--waivers", required=True)

@@ -21,8 +21,9 @@ synth-report:
 	  $(if $(filter-out mdt_top,$(SYNTH_UNIT)),--unit $(SYNTH_UNIT))
 
 # OpenSTA at both corners on the synthesized netlist, ideal clocks, with the
-# untimed-path and flop-driven input checks. The checks are first run on the
-# small cases of dv/tests/cases/sta, which must pass and fail as listed.
+# untimed-path, flop-driven input and synchronized reset checks. The checks
+# are first run on the small cases of dv/tests/cases/sta, which must pass
+# and fail as listed.
 sta: sta-selftest
 	@test -f $(STA_NETLIST) || { echo "STA FAIL missing netlist $(STA_NETLIST)"; exit 1; }
 	@rm -rf $(STA_DIR) && mkdir -p $(STA_DIR)
@@ -45,7 +46,7 @@ sta: sta-selftest
 	  checks=$$?; cat $(STA_DIR)/checks.txt; \
 	  if [ $$rc -eq 2 ]; then echo "STA FAIL margin $(STA_MARGIN) ns"; fi; \
 	  if [ $$rc -ne 0 ] && [ $$rc -ne 2 ]; then echo "STA FAIL report"; fi; \
-	  if [ $$checks -eq 2 ]; then echo "STA FAIL untimed path or flop-driven input"; fi; \
+	  if [ $$checks -eq 2 ]; then echo "STA FAIL untimed path, flop-driven input or reset"; fi; \
 	  if [ $$checks -ne 0 ] && [ $$checks -ne 2 ]; then echo "STA FAIL check report"; fi; \
 	  if [ $$rc -ne 0 ] || [ $$checks -ne 0 ]; then exit 1; fi; echo "STA DONE"
 
