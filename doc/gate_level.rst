@@ -10,10 +10,11 @@ cell models and the functional views of the SRAM macros. The netlist is the
 output of ``make synth`` (Yosys in the OpenROAD flow, before placement), so
 the simulation has no delays and no timing checks. It checks the mapping,
 the macro connections and the reset behaviour of the gates. ``make sta``
-checks setup on the same netlist before placement with ideal clocks
-(Synthesis and Timing, section 3). Hold, recovery and removal are timed
-only in the layout runs, after the clock tree is built (Layout, section 2),
-and only part of the design has been laid out (known issue K6).
+checks setup, and recovery on an ideal reset net, on the same netlist
+before placement with ideal clocks (Synthesis and Timing, section 3). Hold
+and removal are timed only in the layout runs, after the clock tree is
+built (Layout, section 2), and only part of the design has been laid out
+(known issue K6).
 
 ``make gls`` simulates the shipped top (``MAX_BINS`` 2048) from the netlist
 that ``make synth`` leaves in ``FLOW_DIR``. When that netlist is missing,

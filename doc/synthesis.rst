@@ -242,10 +242,11 @@ shared machine. Section 3.5 gives the timing of this netlist.
 =========================
 
 ``make sta`` times the netlist written by Yosys (``1_2_yosys.v``) with
-OpenSTA at two corners, before placement and with ideal clocks. Because the
-reset net is unbuffered before placement, recovery and removal checks are
-left to the layout run and only data pins are timed. No wire load or
-parasitics are applied. The following table lists the views of each corner.
+OpenSTA at two corners, before placement and with ideal clocks. The data
+paths of this section are timed with recovery and removal checks turned
+off, and the reset pins are timed afterwards on an ideal reset net
+(section 3.3). No wire load or parasitics are applied. The following table
+lists the views of each corner.
 
 ====== ===================================== ================================
 Corner Standard cells                        SRAM macros
@@ -335,17 +336,23 @@ Category                    Item listed by ``check_setup``
 ``generated_clocks``        generated clock without a source
 =========================== ================================================
 
-Every listed item fails the target unless a line of ``syn/sta_waivers.txt``
-matches it. A line gives the category, the pin name (``*`` matches any
-text) and the reason. A waiver that matches nothing at any corner also
-fails the target, so the list cannot outlive the items it covers.
+Every listed item fails the target unless a waiver in
+``syn/sta_waivers.txt`` matches it. A waiver gives the category, the item
+and a written reason. The item is either the full name of one pin or port,
+or a cell set and a pin name (``sram:A_BIST_ADDR[*]``, where ``*`` matches
+any text). The second form matches only a pin with that name on the lib
+cell (Liberty ``cell``) of an instance whose lib cell is in the set, and
+the sets are defined in the same file by ``cells`` lines. A pin of a
+standard cell, of a hierarchical instance or of a macro outside the set is
+never waived by it, whatever its instance path. A waiver of the first form
+that contains ``*`` is rejected. A waiver that matches nothing at any
+corner fails the target, and so does a lib cell of its set that matches no
+item, so the list cannot outlive the items it covers.
 
 The SDC declares every path from ``rst_n`` false. The target therefore
 lists the loads of ``rst_n`` and fails unless each one is an asynchronous
-pin of ``mdt_rst_sync``. Recovery and removal are not timed before
-placement (section 3), so the synchronized reset from ``mdt_rst_sync`` to
-the units is not checked by ``make sta``. It is timed in the layout run of
-each unit from its ``rst_n`` port (Layout document, section 3).
+pin of ``mdt_rst_sync``. The synchronized reset from ``mdt_rst_sync`` to
+the units is timed as described in section 3.3.
 
 3.2 Flop-Driven Unit Inputs
 ---------------------------
@@ -355,37 +362,120 @@ In the layout runs of single units the SDC gives the unit inputs named in
 valid only while ``mdt_top`` drives each of them straight from a flip-flop
 of another unit. The netlist keeps every module as its own level of
 hierarchy, so each unit port is a hierarchical pin. ``make sta`` takes the
-list from the SDC, finds every instance of the unit, traces each listed
-input back to the pin that drives it and fails unless that pin is the
-output of an edge-triggered flip-flop on ``clk`` in another unit. Buffers
-(cells marked ``is_buffer`` in Liberty) may sit between and are listed with
-the result. Any other cell between fails the check, and so does an input
-that is missing from the netlist.
+list from the SDC, finds every instance of the unit, traces each bit of
+each listed input back to the pin that drives it and fails unless that pin
+is the output of an edge-triggered flip-flop on ``clk`` in another unit.
+Buffers (cells marked ``is_buffer`` in Liberty) may sit between and are
+listed with the result. A bit tied to a constant or read by nothing inside
+the unit has no timing path, so it passes and is counted separately. Any other cell between fails the check,
+and so does an input that is missing from the netlist.
 
-3.3 Check Cases
+3.3 Synchronized Reset
+----------------------
+
+``mdt_rst_sync`` in ``mdt_top`` releases the reset of every unit from its
+second flip-flop, so the reset pins are timed against ``clk`` like data
+pins. After the reports of section 3, ``make sta`` turns on recovery and
+removal checks and times every path from that flip-flop to an
+asynchronous pin it reaches, at both corners.
+
+Before placement that flip-flop drives every reset pin of the block on one
+net with no buffer. The load (74 pF at the slow corner on the netlist of
+section 2.4) is far beyond the 0.3 pF at which the Liberty tables of
+``sg13g2_dfrbpq_1`` end, so the delay that OpenSTA would extrapolate says
+nothing about the logic. The net is therefore made ideal, as the clock net
+is before the tree is built. The output flip-flop of the synchronizer is
+given the clock-to-output delay and output transition of the
+synchronizer's first flip-flop, which is the same cell driving one
+flip-flop input, and the net has no wire delay because no parasitics are
+read. OpenSTA ignores ``set_ideal_network``, so the values
+are set with ``set_assigned_delay`` and ``set_assigned_transition``. A cell
+between the synchronizer and the reset pins keeps its own delay and load,
+and each one is listed in the output. The check therefore times the logic
+and the clock relation of every reset path and not the missing buffer tree.
+
+The following table gives the rules of the check.
+
+=================================== =========================================
+Item                                Rule
+=================================== =========================================
+recovery at every reset pin reached slack at least ``STA_MARGIN`` (3 ns) at
+from ``mdt_rst_sync``               both corners, the margin of the register
+                                    paths
+removal at the same pins            worst slack and pins below 0 ns listed,
+                                    no rule before placement
+recovery and removal checks         one of each at every reset pin reached,
+                                    unless its flip-flop has no clock (that
+                                    pin is listed by section 3.1)
+asynchronous pins not reached from  inside ``mdt_rst_sync`` or tied to the
+``mdt_rst_sync``                    inactive level, any other fails
+=================================== =========================================
+
+The margin is that of the register paths because the reset tree, like the
+clock tree, must fit in the period after placement. Removal has no rule
+for the same reason as hold in section 3. With ideal clocks the 0.25 ns
+uncertainty is larger than the clock-to-output delay of the synchronizer
+minus the removal time at the fast corner, and the missing reset tree can
+only add delay to these paths.
+
+The check does not cover the reset tree itself: its insertion delay and
+transition, the load it puts on the synchronizer, its skew against the
+clock tree and removal with both trees built. These are timed only in the
+layout run of each unit from its ``rst_n`` port (Layout document, section
+3), and ``mdt_top`` itself, with the tree from the synchronizer to the
+units, has no layout run.
+
+3.4 Check Cases
 ---------------
 
-``make sta-selftest`` runs the checks of sections 3.1 and 3.2 on small
+``make sta-selftest`` runs the checks of sections 3.1 to 3.3 on small
 gate-level cases in ``dv/tests/cases/sta`` with the shipped SDC, at the slow
-corner. ``make sta`` runs it first and stops if any case gives another
-result than the one in the following table.
+corner. The cases hold stand-ins of ``mdt_sch``, ``mdt_reg``, ``mdt_wr``,
+``mdt_pk`` (flip-flops for every flop input of ``mdt_wr``) and the RAM
+wrappers. ``make sta`` runs it first and stops if any case gives another
+result than the one in the following table, and ``make check`` runs it on
+its own. It needs OpenSTA and the Liberty views of the PDK and fails
+without them.
 
-============ ============================================== ==============
-Case         Change from the straight wiring                Result
-============ ============================================== ==============
-clean        none                                           pass
-buffered     buffer in ``mdt_top`` before ``sch_busy``      pass
-gated        AND gate in ``mdt_top`` before ``sch_busy``    fail
-inverted     ``sch_running`` from an inverter in
-             ``mdt_sch``                                    fail
-unclocked    one ``mdt_reg`` flip-flop clocked by ``psel``  fail
-loop         combinational loop in ``mdt_reg``              fail
-raw_reset    ``mdt_reg`` takes ``rst_n`` directly           fail
-waived       as unclocked, with two waivers                 pass
-stale        as clean, with a waiver that matches nothing   fail
-============ ============================================== ==============
+=============== =========================================== ==============
+Case            Change from the straight wiring             Result
+=============== =========================================== ==============
+clean           none                                        pass
+unread          none, bit 1 of ``sch_wr_frame`` is tied low
+                and not read by ``mdt_wr``                  pass
+buffered        buffer in ``mdt_top`` before ``sch_busy``   pass
+gated           AND gate in ``mdt_top`` before ``sch_busy`` fail
+bus_gated       AND gate in ``mdt_top`` before bit 1 of
+                ``reg_ring_base``                           fail
+tied            one bit of ``pk_rec_data`` from a tie cell
+                through a buffer, ``reg_ring_size`` tied
+                to 1                                        pass
+inverted        ``sch_running`` from an inverter in
+                ``mdt_sch``                                 fail
+unclocked       one ``mdt_reg`` flip-flop clocked by
+                ``psel``                                    fail
+loop            combinational loop in ``mdt_reg``           fail
+raw_reset       ``mdt_reg`` takes ``rst_n`` directly        fail
+reset           none, recovery checked                      pass
+reset_delay     18 delay cells before the reset of
+                ``mdt_reg``, recovery 1.7 ns                fail
+reset_other     ``mdt_reg`` takes ``psel`` as its reset     fail
+waived          as unclocked, with two waivers              pass
+stale           as clean, with a waiver that matches
+                nothing                                     fail
+bist_waived     one single-port and one two-port SRAM
+                macro, BIST inputs from a flip-flop,
+                waived by cell set                          pass
+bist_other_cell as bist_waived, the set of the ``A_BIST``
+                waivers without the two-port macro, whose
+                pins of the same names stay unwaived        fail
+bist_stale      as bist_waived, the set also names a macro
+                that is not in the netlist                  fail
+wildcard        a waiver without a cell set that uses
+                ``*``                                       error
+=============== =========================================== ==============
 
-3.4 Results of Commit ee5c25d
+3.5 Results of Commit ee5c25d
 -----------------------------
 
 The following table gives the checks of sections 3.1 and 3.2 on the
@@ -421,7 +511,7 @@ placed in ``mdt_top`` before ``u_reg/sch_busy``, the check failed as
 expected. That copy was edited outside the flow, is not kept in the
 repository and is not part of any make target.
 
-3.5 Results of Commit cac5787
+3.6 Results of Commit cac5787
 -----------------------------
 
 The following table gives ``make sta`` on the netlist of section 2.4, the
@@ -451,16 +541,63 @@ hold, endpoints below zero           3,377    85,564
 ==================================== ======== ======== ======================
 
 Every register path keeps the 3 ns margin at both corners. The checks of
-sections 3.1 and 3.2 give the items of section 3.4 on this netlist, with
-207,404 register input pins checked: no port without a delay, no unclocked
-register pin, 6,642 unconstrained endpoints (the BIST inputs of the SRAM
-macros, all waived), no register with several clocks, no loop, two loads
-of ``rst_n`` in ``mdt_rst_sync``, and the three flop-driven inputs of
-``mdt_reg`` each driven straight from a flip-flop of ``mdt_sch``. The
-port path from ``penable`` to ``pslverr`` has 0.27 ns less than on commit
-ee5c25d. It is a path between two ports of the block, whose budgets the
-SDC sets, and the layout of ``mdt_reg`` times it again with placement and
-wires (Layout, section 6).
+sections 3.1 and 3.2, as they were at that commit, gave the items of
+section 3.5 on this netlist, with 207,404 register input pins checked: no
+port without a delay, no unclocked register pin, 6,642 unconstrained
+endpoints (the BIST inputs of the SRAM macros, all waived), no register
+with several clocks, no loop, two loads of ``rst_n`` in ``mdt_rst_sync``,
+and the three flop-driven inputs of ``mdt_reg`` each driven straight from a
+flip-flop of ``mdt_sch``. The port path from ``penable`` to ``pslverr`` has
+0.27 ns less than on commit ee5c25d. It is a path between two ports of the
+block, whose budgets the SDC sets, and the layout of ``mdt_reg`` times it
+again with placement and wires (Layout, section 6).
+
+The same netlist was timed again by ``make sta`` with the checks of
+sections 3.1 to 3.3 and with the SDC that also lists the flop inputs of
+``mdt_wr``. The RTL has not changed since commit cac5787. Every slack and
+count of the table above came out the same. The target took 346 s for
+both corners on the shared machine, against 97 s for the run above. The
+following table gives the checks of that run.
+
+======================================= ================ ================
+Figure                                  Slow             Fast
+======================================= ================ ================
+register input pins checked             207,404          207,404
+ports without a delay                   0                0
+unclocked pins, multiple clocks, loops  0                0
+unconstrained endpoints                 6,642, waived    6,642, waived
+loads of ``rst_n``                      2, in            2, in
+                                        ``mdt_rst_sync`` ``mdt_rst_sync``
+flop inputs of ``mdt_reg``              3 of 3 pass      3 of 3 pass
+flop input bits of ``mdt_wr``           451 of 452 pass  451 of 452 pass
+asynchronous pins from the synchronizer 13,898           13,898
+asynchronous pins tied inactive         82,926           82,926
+recovery, worst slack (ns)              11.806           12.068
+reset pins under the 3 ns margin        none             none
+removal, worst slack (ns)               0.157            -0.083
+reset pins with removal below 0 ns      none             13,898
+======================================= ================ ================
+
+The 6,642 waived endpoints are the same SRAM test inputs as in section 3.5,
+now matched by lib cell and pin name. Of the 452 input bits of ``mdt_wr``,
+322 are driven straight or through buffers from flip-flops of ``mdt_pk``,
+``mdt_sch`` and ``mdt_reg``, 121 are tied low (unused record and frame
+fields) and 8 bits of ``sch_wr_frame`` are read by nothing in ``mdt_wr``.
+Only the two synchronizer flip-flops take ``rst_n``, and no other
+asynchronous pin is driven from anywhere else. No cell sits between the
+synchronizer and any reset pin. The worst recovery and removal paths end
+at ``dn_pos_next_q[0]`` in a twiddle slot of the forward transform.
+Removal is below 0 ns at every reset pin at the fast corner for the reason
+given in section 3.3 (0.100 ns clock to output, -0.067 ns removal time,
+0.25 ns uncertainty).
+
+``make sta`` fails on this netlist. Bit 12 of ``reg_ring_size`` reaches
+``mdt_wr`` through an ``sg13g2_inv_1`` in ``mdt_reg`` (``u_reg/_3130_``).
+The reset value of RING_SIZE (4096) sets this bit, and synthesis keeps it
+inverted in a flip-flop that resets to zero and inverts its output. The
+input is therefore not wired straight from a flip-flop as the flop-input
+budget of ``mdt_wr`` assumes. Neither the SDC class nor the register has
+been changed, so the target fails until one of them is.
 
 4 Multiplier Mapping
 ====================

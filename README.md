@@ -91,7 +91,7 @@ change documents only.
 | `make formal` | SymbiYosys proofs of the increment merge, of buffer ownership and template reads, and of the pile-up saturation invariants (`make formal-hst`, `make formal-sch`, `make formal-pil`) |
 | `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
 | `make top-latency` | latency of every frame of the latency cases |
-| `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit (with `MDT_UNIT` set, the totals of a run of that unit or layout block), and OpenSTA at the slow and fast corners before placement (outside CI) |
+| `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit (with `MDT_UNIT` set, the totals of a run of that unit or layout block), and OpenSTA at the slow and fast corners before placement, with recovery on an ideal reset net (outside CI) |
 | `make mul-study` | the multiplier mapping options on one 19 x 18 multiplier, synthesized and timed (outside CI) |
 | `make pnr`, `make pnr-report` | the OpenROAD flow to layout, one unit at a time from `syn/config.mk` and `syn/mdt_top.sdc`, because the whole block is far above what the flow routes in a few hours; the transforms are laid out as twelve blocks at 2,048 points (control modules, plan engine, stages and twiddle slots, `PNR_SDF_BLOCKS`), which hold every path of the full size apart from the wires between blocks (Layout, section 5.1); the report prints cells, area, utilization, worst setup and hold slack at both corners, unrouted nets and DRC count per unit (outside CI; only part of the design is laid out, known issue K6) |
 | `make ram-check` | the two-port and single-port SRAM macro wrappers (256x32) in Icarus with the PDK's SRAM models: writes and reads after reset, no two-port write lands in reset or in the first cycle after it, the single-port write of that cycle lands (part of `make check`; needs Icarus and the PDK's SRAM views, as `make lint` does) |
@@ -114,7 +114,7 @@ listed in the known-issues document.
 | Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines (1,856 of 1,865), 99.8 % of branches (1,227 of 1,230), every cover point hit, from 506 coverage files of 253 cases, the eleven listed known failures included with their matched failure lines (`.ci/run` on a fresh clone of commit 1205d3a) | `make check` (instrumented runs, then `make coverage-report`) |
 | Mutants, 31 one-line faults (deliberate test bugs) | each killed, at most two waived | 30 killed, each by a case that passed on the unmutated unit, 1 waived as proved equivalent on its mutated copy (`.ci/run` on a fresh clone of commit 1205d3a) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 837,016 cells, 96,826 flip-flops, 20.64 mm2 with 7.82 mm2 of SRAM macros (commit cac5787, the release RTL) | `make synth`, `make synth-report` |
-| Setup slack of register paths before placement, 80 MHz | 3 ns | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns; worst port path 1.552 ns (penable to pslverr); no untimed path apart from the waived SRAM test inputs (commit cac5787) | `make sta` |
+| Setup slack of register paths before placement, 80 MHz | 3 ns | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns; worst port path 1.552 ns (penable to pslverr); no untimed path apart from the waived SRAM test inputs (commit cac5787); with the current checks and SDC the same netlist keeps these slacks, meets recovery by 11.8 ns and fails the flop-input check of `mdt_wr` on bit 12 of `reg_ring_size` (Synthesis and Timing, section 3.6) | `make sta` |
 | Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch`, `mdt_pil`, the plan engine block `sdf_plan`, the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl`, and `mdt_reg` on the release RTL (commit cac5787) met (worst setup 0.170 ns, worst hold 0.088 ns; `mdt_sch` and `mdt_pil` on RTL that has changed since); `sdf_fiv_bf10` missed hold at the fast corner by 0.051 ns in its first run (commit 6a198d8); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), its third run with pin-group registers on the macro pins (commit 9207286) has no final report, and its fourth run (commit 6a198d8) routed every net without a DRC violation but misses setup by 0.144 ns and hold by 0.339 ns (listed with these figures); `mdt_reg` missed in its first two runs (-0.143 ns, then -0.432 ns on the `pslverr` through path) and met in its fourth; runs of `mdt_tdc`, `mdt_fir`, `mdt_pk`, `mdt_sch` and `mdt_xsp` on the release RTL ended in detailed routing without figures; `mdt_hst` and eight transform blocks not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
 | Gate-level simulation, netlist of `make synth` | reset from X with control outputs known; both frames | reset and both frames pass, every record bit-exact (netlist of commit cac5787, the release RTL; also commits 590c61c and ee5c25d) | `make gls` |
 
