@@ -365,8 +365,13 @@ hierarchy, so each unit port is a hierarchical pin. ``make sta`` takes the
 list from the SDC, finds every instance of the unit, traces each bit of
 each listed input back to the pin that drives it and fails unless that pin
 is the output of an edge-triggered flip-flop on ``clk`` in another unit.
-Buffers (cells marked ``is_buffer`` in Liberty) may sit between and are
-listed with the result. A bit tied to a constant or read by nothing inside
+Buffers and inverters (cells marked ``is_buffer`` or ``is_inverter`` in
+Liberty) may sit between and are listed with the result. Such a cell only
+adds delay, so the 0.3 ns minimum stays valid, and its delay is part of
+the 1.0 ns that the maximum allows for the wire between the units (Layout,
+section 3). Synthesis keeps a register bit that resets to 1 in a flip-flop
+that resets to 0 with an inverter on its output, and this is how bit 12 of
+``reg_ring_size`` (RING_SIZE resets to 4,096) reaches ``mdt_wr``. A bit tied to a constant or read by nothing inside
 the unit has no timing path, so it passes and is counted separately. Any other cell between fails the check,
 and so does an input that is missing from the netlist.
 
@@ -451,7 +456,7 @@ tied            one bit of ``pk_rec_data`` from a tie cell
                 through a buffer, ``reg_ring_size`` tied
                 to 1                                        pass
 inverted        ``sch_running`` from an inverter in
-                ``mdt_sch``                                 fail
+                ``mdt_sch``                                 pass
 unclocked       one ``mdt_reg`` flip-flop clocked by
                 ``psel``                                    fail
 loop            combinational loop in ``mdt_reg``           fail

@@ -49,9 +49,9 @@ proc cell_module { cell } {
   return [lindex [split [string trimleft [get_property $cell ref_name] "\\"] "\$"] 0]
 }
 
-# Follow a pin back through buffers to the output pin that drives it. A
-# constant has no timing arc back to its tie cell and is given as 1'b0 or
-# 1'b1.
+# Follow a pin back through buffers and inverters to the output pin that
+# drives it. A constant has no timing arc back to its tie cell and is given
+# as 1'b0 or 1'b1.
 proc trace_driver { sink } {
   set buffers {}
   for { set step 0 } { $step < 16 } { incr step } {
@@ -73,13 +73,13 @@ proc trace_driver { sink } {
     set driver [lindex $drivers 0]
     set cell [get_cells -of_objects $driver]
     set lib_cell [get_lib_cells -of_objects $cell]
-    if { ![get_property $lib_cell is_buffer] } {
+    if { ![get_property $lib_cell is_buffer] && ![get_property $lib_cell is_inverter] } {
       return [list 1 [get_full_name $driver] [get_property $cell ref_name] $buffers]
     }
     lappend buffers [get_full_name $cell]
     set sink [get_pins -of_objects $cell -filter "direction==input"]
   }
-  error "buffer chain longer than 16 cells at [get_full_name $sink]"
+  error "buffer or inverter chain longer than 16 cells at [get_full_name $sink]"
 }
 
 # Flop-driven unit inputs named by flop_inputs() in the SDC

@@ -262,7 +262,7 @@ def flop_inputs(out_dir, corner):
     for (instance, port), bits in sorted(ports.items()):
         if len(bits) == 1:
             pin, driver, cell, driver_unit, buffers, problems = bits[0]
-            between = "no buffer" if buffers == "-" else f"through buffers {buffers}"
+            between = "no buffer or inverter" if buffers == "-" else f"through buffers or inverters {buffers}"
             verdict = "FAIL " + ", ".join(problems) if problems else "PASS"
             source = {"constant": f"tied to {driver}",
                       "unloaded": "read by nothing in the unit"}.get(
@@ -276,7 +276,7 @@ def flop_inputs(out_dir, corner):
         units = sorted({bit[3] for bit in bits
                         if bit[2] not in ("constant", "unloaded") and not bit[5]})
         buffered = sum(bit[4] != "-" for bit in bits)
-        between = "no buffer" if not buffered else f"{buffered} through buffers"
+        between = "no buffer or inverter" if not buffered else f"{buffered} through buffers or inverters"
         sources = [f"{len(bits) - tied - unloaded - len(bad)} from flip-flops of "
                    f"{', '.join(units) or '-'}"]
         if tied:

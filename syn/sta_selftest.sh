@@ -51,19 +51,19 @@ base=(rst_sync.v sch.v reg.v pk.v wr.v)
 unclocked_pin=u_reg/reg_run_reg/CLK
 unclocked_end=u_reg/reg_run_reg/D
 
-run_case clean 0 "$empty" 'u_reg/sch_busy from u_sch/sch_busy_r_reg/Q .*no buffer: PASS' \
+run_case clean 0 "$empty" 'u_reg/sch_busy from u_sch/sch_busy_r_reg/Q .*no buffer or inverter: PASS' \
   "${base[@]}" top.v
-run_case buffered 0 "$empty" 'u_reg/sch_busy from u_sch/sch_busy_r_reg/Q .*through buffers sch_busy_buf_cell: PASS' \
+run_case buffered 0 "$empty" 'u_reg/sch_busy from u_sch/sch_busy_r_reg/Q .*through buffers or inverters sch_busy_buf_cell: PASS' \
   "${base[@]}" top_buffered.v
 run_case gated 2 "$empty" 'u_reg/sch_busy from sch_busy_gate/X (sg13g2_and2_1, top).*FAIL' \
   "${base[@]}" top_gated.v
 run_case bus_gated 2 "$empty" 'u_wr/reg_ring_base\[1\] from reg_ring_base_gate/X (sg13g2_and2_1, top).*FAIL' \
   "${base[@]}" top_bus_gated.v
-run_case tied 0 "$empty" 'u_wr/pk_rec_data: 2 bits, 1 from flip-flops of mdt_pk, 1 tied to a constant, 1 through buffers: PASS' \
+run_case tied 0 "$empty" 'u_wr/pk_rec_data: 2 bits, 1 from flip-flops of mdt_pk, 1 tied to a constant, 1 through buffers or inverters: PASS' \
   "${base[@]}" top_tied.v
-run_case unread 0 "$empty" 'u_wr/sch_wr_frame: 2 bits, 1 from flip-flops of mdt_pk, 1 read by nothing in the unit, no buffer: PASS' \
+run_case unread 0 "$empty" 'u_wr/sch_wr_frame: 2 bits, 1 from flip-flops of mdt_pk, 1 read by nothing in the unit, no buffer or inverter: PASS' \
   "${base[@]}" top.v
-run_case inverted 2 "$empty" 'u_reg/sch_running from u_sch/sch_run_inv/Y .*FAIL' \
+run_case inverted 0 "$empty" 'u_reg/sch_running from u_sch/sch_run_r_reg/Q_N .*through buffers or inverters u_sch/sch_run_inv: PASS' \
   rst_sync.v sch_inverted.v reg.v pk.v wr.v top.v
 run_case unclocked 2 "$empty" "unclocked $unclocked_pin" \
   rst_sync.v sch.v reg_unclocked.v pk.v wr.v top.v
