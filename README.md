@@ -34,14 +34,14 @@ filter or a coded template, reports up to four echoes per channel and writes
   transforms of 256 to 2,048 points with a conjugate template product (CODED).
   Every channel and template gets its own halving plan from bounds known
   before its first sample, so full-scale and low-count histograms keep their
-  precision; the template is normalized and the inverse carries three
+  precision. The template is normalized and the inverse carries three
   fraction bits.
 - Peak detection with a segment-wise threshold, a detection floor in photons,
   separation, the four largest echoes in range order, parabolic interpolation
   to 1/256 bin, SNR, the channel's gain exponent and flags.
 - APB4 register file with shadowed settings, two template buffers in one
-  two-port RAM, statistics and one level interrupt; AXI4 64-bit write master
-  with up to eight bursts outstanding.
+  two-port RAM, statistics and one level interrupt.
+- AXI4 64-bit write master with up to eight bursts outstanding.
 
 ## Documents
 
@@ -56,28 +56,35 @@ and the known issues.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 Icarus Verilog for `make gls` and, for the flow targets, the OpenROAD flow
-with OpenSTA and the IHP SG13G2 platform. NumPy
-and SciPy are used by the float models.
+with OpenSTA and the IHP SG13G2 platform. NumPy and SciPy are used by the
+float models. The make files find the PDK through `PDK_ROOT` (the SRAM
+views that `make lint`, `make ram-check` and the flow targets read) and the
+OpenROAD flow scripts through `FLOW_HOME`. The equivalence proof of a
+waived mutant uses Yosys `equiv_make` and SymbiYosys in place of eqy,
+because eqy takes the inputs of its partitions as free and the mutant is
+equivalent only on reachable states (Verification Plan, section 8.5.2).
 
 Test command: `make check`, which runs `make lint`, `make elab`, the three
 proofs of `make formal`, the self-check of the bit-exact transforms model,
 the self-tests of the synthesis area report and of the test runner's
-verdicts, `make ram-check`,
-every test case with two seeds of the random initial state and with line and
-cover-point coverage, `make coverage-report` and `make mutants`, and ends
-with a line `N passed, N failed`. `.ci/run` installs the Python packages and
-calls it.
+verdicts, `make ram-check`, every test case with two seeds of the random
+initial state and with line and cover-point coverage, `make
+coverage-report` and `make mutants`, and ends with a line `N passed, N
+failed`. `.ci/run` installs the Python packages and calls it.
+
 `make check` runs the instrumented tests and the mutants side by side, each
 with one job per core as `nproc` reports, next to lint, elaboration and the
 proofs. On an otherwise idle 8-core machine, `.ci/run` on a fresh clone of
 commit 331ad69 took 26 minutes (1,550 s) and ended with 265 passed, 0
-failed; the aim is half an hour. The last run, on a fresh clone of commit
+failed. The aim is half an hour. The last run, on a fresh clone of commit
 1205d3a, shared the machine with a whole-design synthesis and eight layout
 runs at the lowest scheduling priority. It took 41 minutes (2,448 s), of
 which the instrumented tests took 2,427 s and the mutants 1,018 s side by
 side, and ended with 286 passed, 0 failed, the eleven listed known failures
-reported with their matched failure lines and not counted. Later commits
-change documents only.
+reported with their matched failure lines and not counted. No run since
+commit 331ad69 has been timed on an idle machine. Later commits change
+documents and the layout settings of `syn/config.mk` and `syn/mdt_top.sdc`,
+which `make check` does not read.
 
 | Target | What it does |
 |---|---|
@@ -93,7 +100,7 @@ change documents only.
 | `make mul-study` | the multiplier mapping options on one 19 x 18 multiplier, synthesized and timed (outside CI) |
 | `make pnr`, `make pnr-report` | the OpenROAD flow to layout, one unit at a time from `syn/config.mk` and `syn/mdt_top.sdc`, because the whole block is far above what the flow routes in a few hours; the transforms are laid out as twelve blocks at 2,048 points (control modules, plan engine, stages and twiddle slots, `PNR_SDF_BLOCKS`), which hold every path of the full size apart from the wires between blocks (Layout, section 5.1); the report prints cells, area, utilization, worst setup and hold slack at both corners, unrouted nets and DRC count per unit (outside CI; only part of the design is laid out, known issue K6) |
 | `make ram-check` | the two-port and single-port SRAM macro wrappers (256x32) in Icarus with the PDK's SRAM models: writes and reads after reset, no two-port write lands in reset or in the first cycle after it, the single-port write of that cycle lands (part of `make check`; needs Icarus and the PDK's SRAM views, as `make lint` does) |
-| `make gls` | the netlist of `make synth` in Icarus with the IHP SG13G2 cell and SRAM models: reset from X, then one PULSE and one CODED frame against the reference model's records (outside CI, about 35 minutes after `make synth`) |
+| `make gls` | the netlist of `make synth` in Icarus with the IHP SG13G2 cell and SRAM models: reset from X, then one PULSE and one CODED frame against the reference model's records (outside CI, 35 to 47 minutes after `make synth` in the recorded runs) |
 
 ## Measured results
 
@@ -102,19 +109,21 @@ listed in the known-issues document.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, 2,048 bins, last event to frame-record response | 21,500 cycles | PULSE: 21,197 cycles worst (dark last shot), 20,799 (late foreign photon), seeds 3 to 6, commit 590c61c, and the same with seed 1 on commit 557ebcd. CODED: 20,789 cycles worst (coded_mask_2048_multi, first frame with its template job), seed 1, measured on commit 557ebcd | `make test-top`, `make top-latency` |
-| Latency, 512 bins | 6,000 cycles | PULSE: 5,837 cycles worst (dark last shot), seeds 3 to 6, commit 590c61c, and the same with seed 1 on commit 557ebcd; 7,234 (worst of four frames) with three dark shots at the end of each frame (known issue K3), in the same runs. CODED: 5,565 cycles worst (coded_short, first frame with its template job), 5,432 (coded_mask_512_multi), seed 1, measured on commit 557ebcd | `make test-top`, `make top-latency` |
-| Correlation SQNR, full-scale random histograms, 256-chip random binary template | 55 dB at every size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms | `make sdf-sqnr` |
-| Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON | `make sdf-sqnr` |
-| Pile-up output against float64 | 2 LSB | 1.027 LSB worst over the 354,736 live bins compared at the unit outputs; 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (seed 1, commit 06b1ab9) | `make run-pil.sweep` (part of `make test-pil`) |
-| Events lost at 16 channels, one per 4 cycles, bursts of 4 on one bin | none | none | `make test-hst`, `make run-top.rate_burst` |
-| Range within 1/16 bin of float64 at peak SNR 10 or more | 99 % | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131); peak unit 384 of 384; CODED lane model 150 of 150; CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips, 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %) and 99.5 % with chips of random height; every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
-| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every cover point of the test plan | 99.5 % of lines (1,856 of 1,865), 99.8 % of branches (1,227 of 1,230), every cover point hit, from 506 coverage files of 253 cases, the eleven listed known failures included with their matched failure lines (`.ci/run` on a fresh clone of commit 1205d3a) | `make check` (instrumented runs, then `make coverage-report`) |
-| Mutants, 31 one-line faults (deliberate test bugs) | each killed, at most two waived | 30 killed, each by a case that passed on the unmutated unit, 1 waived as proved equivalent on its mutated copy (`.ci/run` on a fresh clone of commit 1205d3a) | `make mutants` |
+| Latency at 2,048 bins in either mode, from the last accepted timestamp to the last AXI write response (the frame record's) | at most 21,500 cycles | PULSE: 21,197 cycles worst (dark last shot), 20,799 (late foreign photon), seeds 3 to 6, commit 590c61c, and the same with seed 1 on commit 557ebcd. CODED: 20,789 cycles worst (coded_mask_2048_multi, first frame with its template job), seed 1, commit 557ebcd. Every enforced latency case at 2,048 bins passed with seeds 1 and 2 in `.ci/run` on commit 1205d3a | `make test-top`, `make top-latency` |
+| Latency at 512 bins in either mode, from the last accepted timestamp to the last AXI write response | at most 6,000 cycles | PULSE: 5,837 cycles worst (dark last shot), seeds 3 to 6, commit 590c61c, and the same with seed 1 on commit 557ebcd. With three dark shots at the end of each frame, 7,234 cycles (worst of four frames, known issue K3) in the same runs and again with seeds 1 and 2 in `.ci/run` on commit 1205d3a, where every other enforced case at 512 bins passed. CODED: 5,565 cycles worst (coded_short, first frame with its template job), 5,432 (coded_mask_512_multi), seed 1, commit 557ebcd | `make test-top`, `make top-latency` |
+| Correlation SQNR against float64 on full-scale random histograms, 256-chip random binary template | at least 55 dB at every FFT size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms, bench seed 1, commit fb77241. The 55 dB check of `sdf.sqnr` passed in `.ci/run` on commit 1205d3a, whose figures were not recorded | `make sdf-sqnr` |
+| Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON, commit fb77241 | `make sdf-sqnr` |
+| Pile-up output against float64 | within 2 LSB | 1.027 LSB worst over the 354,736 live bins compared at the unit outputs. 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (seed 1, commit 06b1ab9) | `make run-pil.sweep` (part of `make test-pil`) |
+| Events lost at 16 channels, one event per 4 cycles each with 4-event bursts, all on one bin | none | none in the `hst` cases at the specified rate and in `top.rate_burst` (1,920 events a frame, seeds 3 to 6, commit 590c61c). Both passed with seeds 1 and 2 in `.ci/run` on commit 1205d3a | `make test-hst`, `make run-top.rate_burst` |
+| Histogram totals against accepted events | equal exactly | every bin read equals the scoreboard's count of accepted events in every `hst` case, and CH_RATE of every channel equals the events sent in `top.rate_burst`. Both passed with seeds 1 and 2 in `.ci/run` on commit 1205d3a | `make test-hst`, `make run-top.rate_burst` |
+| Range within 1/16 bin of the float model, detections at peak SNR of 10 or more, misses printed | at least 99 % of detections | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131, seeds 3 to 6, commit 590c61c). Peak unit 384 of 384 (commit a8f2cf7). CODED lane model 150 of 150 (commit fc947cd). CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips (seeds 1 and 2 in `.ci/run` on commit 1205d3a), 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %, seeds 1 and 2, commit fc552d5) and 99.5 % with chips of random height (commit 590c61c). Every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
+| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 99.5 % of lines (1,856 of 1,865), 99.8 % of branches (1,227 of 1,230), every cover point hit, from 506 coverage files of 253 cases, the eleven listed known failures included with their matched failure lines (`.ci/run` on a fresh clone of commit 1205d3a) | `make check` (instrumented runs, then `make coverage-report`) |
+| Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by a case that passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` on a fresh clone of commit 1205d3a) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 837,016 cells, 96,826 flip-flops, 20.64 mm2 with 7.82 mm2 of SRAM macros (commit cac5787, the release RTL) | `make synth`, `make synth-report` |
-| Setup slack of register paths before placement, 80 MHz | 3 ns | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns; worst port path 1.552 ns (penable to pslverr); no untimed path apart from the waived SRAM test inputs (commit cac5787) | `make sta` |
+| Setup slack of register paths before placement, 80 MHz | 3 ns (margin before placement, Synthesis and Timing, section 3) | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns. Worst port path 1.552 ns (penable to pslverr). No untimed path apart from the waived SRAM test inputs (commit cac5787) | `make sta` |
 | Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch`, `mdt_pil`, the plan engine block `sdf_plan`, the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl`, and `mdt_reg` on the release RTL (commit cac5787) met (worst setup 0.170 ns, worst hold 0.088 ns; `mdt_sch` and `mdt_pil` on RTL that has changed since); `sdf_fiv_bf10` missed hold at the fast corner by 0.051 ns in its first run (commit 6a198d8); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), its third run with pin-group registers on the macro pins (commit 9207286) has no final report, and its fourth run (commit 6a198d8) routed every net without a DRC violation but misses setup by 0.144 ns and hold by 0.339 ns (listed with these figures); `mdt_reg` missed in its first two runs (-0.143 ns, then -0.432 ns on the `pslverr` through path) and met in its fourth; runs of `mdt_tdc`, `mdt_fir`, `mdt_pk`, `mdt_sch` and `mdt_xsp` on the release RTL ended in detailed routing without figures; `mdt_hst` and eight transform blocks not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
-| Gate-level simulation, netlist of `make synth` | reset from X with control outputs known; both frames | reset and both frames pass, every record bit-exact (netlist of commit cac5787, the release RTL; also commits 590c61c and ee5c25d) | `make gls` |
+| Gate-level simulation, netlist of `make synth` | one top-level test passes, and started from X in Icarus every control output is known after reset | reset and both frames pass, every record bit-exact (netlist of commit cac5787, the release RTL, and also of commits 590c61c and ee5c25d) | `make gls` |
+| Check run, `make check` through `.ci/run` | about half an hour | 26 minutes on an otherwise idle 8-core machine (commit 331ad69). 41 minutes on commit 1205d3a, on a machine shared with synthesis and layout runs | `.ci/run` |
 
 Known issues, including missed targets, are listed in the known-issues
 document in `doc/`.
