@@ -176,7 +176,7 @@ pile-up correction      Lane Front Arithmetic 2.2, tables rebuilt   complete
                         from their formulas
 summary and background  Lane Front Arithmetic 2.4                   complete
 matched filter          Lane Front Arithmetic 2.5                   complete
-transforms and product  Transforms Arithmetic 3.2 to 3.6, block     complete
+transforms and product  Transforms Arithmetic 3.2 to 3.7, block     complete
                         level (sums then differences per group)
 thresholds, maxima,     Peak Detection Arithmetic 3.2 to 3.9        complete
 separation,
@@ -908,6 +908,12 @@ same with every seed, because the stimulus does not depend on the seed, and
 they equal those of sections 6.1 and known issue K8. No assertion fired and
 no record differed from the model in any of the 440 runs.
 
+This run has not been repeated on the release RTL (commit cac5787). After
+commit fc552d5 the register block, the scheduler, the candidate stage of
+``mdt_pk``, the RAM wrappers and the control modules of the transforms
+changed, and the release RTL has run every top-level case with seeds 1 and
+2 only (``.ci/run`` on commit 1205d3a).
+
 6.2 Random initial state
 ------------------------
 
@@ -1132,9 +1138,9 @@ The following table gives the figures of ``make coverage-report`` after the
 instrumented runs of ``make check`` (every case of every bench with seeds 1
 and 2, 451 coverage files), measured by ``.ci/run`` on a fresh clone of
 commit 6e10f56. This is the last run whose merged report was read unit by
-unit. The later runs of ``.ci/run`` on fresh clones of commits 9f2f404 and
-de7554b gave the totals in the README, and their per-unit figures are not
-given here. A unit passes at 90 % of its line points and of its branch
+unit. The totals in the README come from the later run of ``.ci/run`` on a
+fresh clone of commit 1205d3a, and its per-unit figures are not given
+here. A unit passes at 90 % of its line points and of its branch
 points. The transforms (``mdt_ffw``, ``mdt_xsp``, ``mdt_fiv``, the
 ``mdt_sdf_*`` files and the twiddle tables) are in one row, and the peak
 detection files with ``mdt_sqrt`` in ``mdt_pk``.
@@ -1160,8 +1166,10 @@ total        1855/1864  99.5     1216/1220  99.7     pass
 The ``top`` row has no points, because ``mdt_top`` and ``mdt_lane`` hold
 only instances and continuous assignments. In that run the listed known
 failures stopped at their first failure without a coverage file and were
-left out, so the figures do not hold their stimulus. They have not been
-measured since with the known failures merged.
+left out, so the figures do not hold their stimulus. The run of commit
+1205d3a merged them with their matched failure lines (506 coverage files of
+253 cases) and gave 1,856 of 1,865 line points (99.5 %) and 1,227 of 1,230
+branch points (99.8 %).
 
 The point counts of the table (1,864 line and 1,220 branch points) belong
 to the RTL of commit 6e10f56. Fourteen RTL files changed before commit
@@ -1170,8 +1178,8 @@ wrappers, and the RTL of commits 9f2f404
 to 05303c9, which is the same in all of them, has 1,798 line and 1,228
 branch points. The runs of the next paragraphs were made on that RTL. The
 control modules of the transforms (``mdt_ffw_ctl`` and ``mdt_fiv_ctl``)
-were split out later, and the point counts of the present RTL have not
-been measured.
+were split out later. The release RTL (commit cac5787, unchanged up to
+commit 1205d3a) has 1,865 line and 1,230 branch points.
 
 The effect was measured on three top-level cases with seed 1 (``make
 coverage JOBS=2 TESTS="top.dark_last_512 top.dark_tail_512
@@ -1381,9 +1389,12 @@ false. The equivalence holds only on reachable states.
 8.5.3 Results
 ~~~~~~~~~~~~~
 
-A full run of ``make mutants`` with two jobs (``MUTANT_JOBS=2``,
-``JOBS=1``) on a shared machine gave 30 killed, 1 waived (M16, proved) and
-4 retired, with every baseline passing. The following table gives the
+A full run of ``make mutants`` on commit a3955d6 with two jobs
+(``MUTANT_JOBS=2``, ``JOBS=1``) on a shared machine gave 30 killed, 1
+waived (M16, proved) and 4 retired, with every baseline passing. The
+``.ci/run`` of commit 1205d3a, on the release RTL with one more ``pk`` case
+and three more ``reg`` cases, also gave 30 killed and 1 waived. Its
+killing cases were not recorded. The following table gives the
 baseline of each unit, with its cases and times, and the killing cases.
 
 ====== ====== ========== ======== ==========================================
@@ -1485,11 +1496,11 @@ sdf256     14    as ``sdf`` at 256 points, every case except
                  size_change
 sdf512     6     as ``sdf`` at 512 points: bitexact, delay, sqnr,
                  edge, reset_mid, auto_toggle
-pk         33    ``mdt_pk`` (Peak Detection Datasheet,
+pk         34    ``mdt_pk`` (Peak Detection Datasheet,
                  section 6)
 pk_arith   1     ``mdt_div`` (Peak Detection Datasheet,
                  section 6)
-reg        15    ``mdt_reg`` (Control Units, section 4)
+reg        18    ``mdt_reg`` (Control Units, section 4)
 reg512     6     ``mdt_reg`` at 512 bins: reset_values, bins_max,
                  legal, pstrb, limits, random
 wr         9     ``mdt_wr`` (Control Units, section 4)
