@@ -16,9 +16,11 @@ K3    The latency target is measured from the last accepted timestamp, so
       dark shots at the end of a frame add their periods to it. With three
       dark shots of 600 cycles at the end of 512-bin frames the measured
       latency is up to 7,234 cycles against 6,000 (``make top-latency``, case
-      ``top.dark_tail_512``). No schedule can complete a frame before its
-      last shot; frames whose last shot takes an event stay within the
-      target (``top.dark_last_512``).
+      ``top.dark_tail_512``, seeds 3 to 6 on commit 590c61c). The figures
+      of all four frames are the case's known-failure signature, which
+      ``.ci/run`` matched with seeds 1 and 2 on commit 1205d3a. No schedule
+      can complete a frame before its last shot. Frames whose last shot
+      takes an event stay within the target (``top.dark_last_512``).
 K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       time, because the full design (837,016 cells, 20.64 mm2 with the SRAM
       macros, commit cac5787) is far above what the flow routes in a few
@@ -60,7 +62,10 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       189 of 192 (98.4 %) in ``coded_auto_1024_multi``, 252 of 256 (98.4 %)
       in ``coded_auto_512_first`` and 196 of 200 (98.0 %) in
       ``coded_auto_256_multi``, while a code with chips of random height
-      reaches 191 of 192 (99.5 %, ``coded_auto_1024_graded``). The float
+      reaches 191 of 192 (99.5 %, ``coded_auto_1024_graded``, seeds 3 to 6
+      on commit 590c61c). The figures and miss classes of the six failing
+      cases are their known-failure signatures, which ``.ci/run`` matched
+      with seeds 1 and 2 on commit 1205d3a. The float
       check classes every miss against the error bound B of a correlation
       sample (Verification Plan, section 4). The classes (a, b, c) are 14, 0,
       0 in ``coded_2048``, 11, 0, 0 in ``coded_512``, 3, 0, 0 in
@@ -83,8 +88,8 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       neighbour within CFG_PK_SEP, or whose rival for the fourth place,
       has the same or nearly the same float64 height. Four of the eight
       cases miss the target, with the same figures for seeds 1 and 2 on
-      commit fc552d5 (``make run-top.<case> SEEDS="1 2"``), and every miss
-      is of class (a):
+      commit fc552d5 (``make run-top.<case> SEEDS="1 2"``) and again in
+      ``.ci/run`` on commit 1205d3a, and every miss is of class (a):
 
       - ``top.coded_zs_512_first``: 64 of 65 (98.46 %), classes 1, 0, 0
       - ``top.coded_zs_512_multi``: 179 of 181 (98.90 %), classes 2, 0, 0
@@ -126,7 +131,7 @@ that are not failures of a stated target.
   shots in a row gets the second one taken as owed for the following shot,
   which then closes early. A last-of-shot in the fire cycle that is not
   owed counts for the new shot in ``mdt_seq`` but leaves the shot open in
-  ``mdt_tdc``; the TDC contract excludes it.
+  ``mdt_tdc``. The TDC contract excludes it.
 - With AUTO clear, a change of a CFG_SCALE_FWD bit of a stage that is
   unused at the frame's N queues a template job that changes no result.
 - The frame reference model takes the accepted count from the events it
@@ -139,10 +144,10 @@ that are not failures of a stated target.
   run of ``make test-lmodel`` at commit fc947cd it judged 7 echoes, and
   with the seven-pulse code the 50-photon echo was found in 6 of 12
   MULTI_EVENT channels and in none of the 12 FIRST_PHOTON channels.
-- Hold is not met with ideal clocks before placement (``make sta`` at
-  commit 590c61c: worst -0.981 ns at the slow corner and -0.524 ns at the
-  fast corner, at SRAM data-in pins); it is left to the repair after
-  clock-tree synthesis.
+- Hold is not met with ideal clocks before placement (``make sta`` on
+  the release RTL, commit cac5787: worst -0.981 ns at the slow corner and
+  -0.524 ns at the fast corner, at SRAM data-in pins). It is left to the
+  repair after clock-tree synthesis.
 - The block's flops keep their random initial values up to the first rising
   edge in reset when the reset synchronizer's output starts low, so no check
   of the top-level testbench looks at that edge. Its TDC contract checker
@@ -159,7 +164,7 @@ that are not failures of a stated target.
   10.2). In ``mdt_top`` the writer turns busy only on a record or frame
   header of a frame for which ``sch_busy`` is already high, because a
   buffer stays PROC until its last record has been counted. This was read
-  in the RTL of ``mdt_sch`` and ``mdt_wr``; no proof or top-level case
+  in the RTL of ``mdt_sch`` and ``mdt_wr``, and no proof or top-level case
   checks it.
 - A channel summary that reaches ``mdt_pk`` only after its channel has
   released its threshold bank leaves the bank marked ready. Every later
@@ -189,3 +194,15 @@ that are not failures of a stated target.
 - A known failure passes only with the exact failure lines of its row, so
   a bench or model change that moves a listed figure, better or worse,
   makes the case fail until its row is updated.
+- The top-level cases last ran with seeds 3 to 10 of the random initial
+  state on commit fc552d5 (Verification Plan, section 6.1). The release
+  RTL (commit cac5787) has run them with seeds 1 and 2 only.
+- The check run aims at half an hour. It took 26 minutes on an otherwise
+  idle 8-core machine on commit 331ad69 and 41 minutes on commit 1205d3a
+  on a machine shared with synthesis and layout runs. No run since commit
+  331ad69 has been timed on an idle machine.
+- The eight inputs of ``mdt_wr`` that ``syn/mdt_top.sdc`` puts in the
+  flop-input class since commit 955dc2c have not been through the check of
+  ``make sta`` that each is driven straight from a flip-flop of another
+  unit (Synthesis and Timing, section 3.2). The last ``make sta`` (commit
+  cac5787) checked the three inputs of ``mdt_reg`` only.
