@@ -365,8 +365,8 @@ the job's forward mask. The template spectrum is stored in the same order.
 natural order y[n] = 2^-I sum over k of Z[k] exp(+j 2 pi n k / N), I being
 the number of set bits of the job's inverse mask, and Z in 1/8 LSB.
 ``fiv_data`` is Re y[n] / 8, formed as RNE_3 of the 21-bit stage output and
-saturated to 18 bits; a saturation sets ``asat``. Both are approximations;
-the exact values follow from sections 3.4 to 3.7.
+saturated to 18 bits, and a saturation sets ``asat``. Both are
+approximations, and the exact values follow from sections 3.4 to 3.7.
 
 3.9 Gain
 --------
@@ -424,7 +424,7 @@ positions.
 
 A twiddle slot serves two positions, and a sample takes six cycles through
 a slot whether it is multiplied or not. The slot has one multiplier path
-and one pass delay. A sample that needs its twiddle takes the multiplier; a
+and one pass delay. A sample that needs its twiddle takes the multiplier. A
 sample that needs none takes the multiplier with w = 1 (C = 32,768, S = 0),
 which gives the sample back exactly, or the pass delay when the other
 position holds the multiplier in that cycle. While a frame of the other
@@ -530,8 +530,8 @@ CFG_SCALE_FWD.AUTO is set at reset, so every job is scaled by its own plan.
 The register masks apply with AUTO clear. Their reset values are
 CFG_SCALE_FWD mask 0x5FF, CFG_SCALE_INV = 0x180 and CFG_SCALE_XSP = 11.
 Stage 9 is left unscaled because the histogram mean makes the DC bin the
-largest value; a constant histogram of 4,095 counts then reaches 131,040 at
-every size. Twiddles use 15 fraction bits in 17-bit words.
+largest value. A constant histogram of 4,095 counts then reaches 131,040
+at every size. Twiddles use 15 fraction bits in 17-bit words.
 
 With AUTO set a job never saturates while its bounds hold, because every
 stage, the product and every inverse stage stay below LIM, and the margin
@@ -620,13 +620,14 @@ covers the transforms only, so input values that differ from the ones
 assumed (the FIRST_PHOTON correction, for example) add their own error.
 
 The bound was checked against the bit-exact model ``dv/model/sdf_fixed.py``
-by ``make chain-bound``. It runs a template job and a data job at every size
-with five templates (64 chips of 0 or 20,000, 64 chips of +12,000 or
--12,000, 32 chips of 0 or 1, 256 chips of +32,767 or -32,767 and 64 graded
-chips) and three histograms each (low counts with two echoes, full-scale
-random counts, random corrected values), 60 runs, and compares every output
-sample with 2^g c[k] computed exactly. The following table gives the
-result.
+by ``make chain-bound`` on commit 7a52155 and again on commit 955dc2c. It
+runs a template job and a data job at every size with five templates (64
+chips of 0 or 20,000, 64 chips of +12,000 or -12,000, 32 chips of 0 or 1,
+256 chips of +32,767 or -32,767 and 64 graded chips) and three histograms
+each (low counts with two echoes, full-scale random counts, random corrected
+values), 60 runs, and compares every output sample with 2^g c[k] computed
+exactly. The following table gives the result, which was the same in both
+runs.
 
 =============================== =============================================
 Figure                          Value
@@ -752,14 +753,18 @@ test-sdf256``, ``make test-sdf512``) and so of ``make check`` and
 every case of the three passed there. The control modules of the
 transforms (``mdt_ffw_ctl`` and ``mdt_fiv_ctl``) were split out after that
 run. On the split RTL (commit d623073) ``make test-sdf``, ``make
-test-sdf256`` and ``make test-sdf512`` passed 15, 14 and 6 of their cases.
+test-sdf256`` and ``make test-sdf512`` passed 15, 14 and 6 of their cases,
+and all three benches passed in ``.ci/run`` on commit 1205d3a (release
+RTL).
 
 9 Results
 =========
 
 The following table gives the correlation SQNR measured by ``make sdf-sqnr``
-(AUTO set, five full-scale random histograms per size, 256-chip random
-binary template, bench seed 1).
+on commit fb77241 and again on commit 955dc2c, whose RTL is the release RTL
+of commit cac5787 (AUTO set, five full-scale random histograms per size,
+256-chip random binary template, bench seed 1). Both runs gave the same
+figures.
 
 ========== ============ ====================== ============
 N          worst        five histograms        target
@@ -772,7 +777,8 @@ N          worst        five histograms        target
 
 The target is met at every size on this seed. No other seed was measured.
 
-``make sdf-sqnr`` also printed the following figures, which have no target.
+``make sdf-sqnr`` also printed the following figures in both runs, which
+have no target.
 
 =================================================== ========================
 Run                                                 SQNR
