@@ -234,8 +234,11 @@ needs no snapshot after the last fire of a frame.
 ==================
 
 The following table gives the figures measured by the unit benches. The
-requirement for the event rate is one event per 4 cycles per channel with
-bursts of 4.
+cycle models of section 6 compare these outputs in every cycle, so the
+named case fails when a figure changes. Every case of both benches passed
+with seed 1 on commit 955dc2c, whose RTL is the release RTL of commit
+cac5787. The requirement for the event rate is one event per 4 cycles per
+channel with bursts of 4.
 
 ================================================ ============= ========================
 Figure                                           Value         Make target
@@ -255,8 +258,9 @@ fire to ``seq_shot_timeout``                     1,024 cycles  ``make test-seq``
 
 The 80 MHz target is checked for the whole block before placement by
 ``make sta`` (Synthesis and Timing document, section 3). ``mdt_seq`` meets
-it after layout (Layout document, section 6). ``mdt_tdc`` has not been laid
-out yet. The deepest paths by construction are the 17-bit remainder add and
+it after layout (Layout document, section 6). The layout runs of
+``mdt_tdc`` were ended in detailed routing and have no figures (known issue
+K6). The deepest paths by construction are the 17-bit remainder add and
 the per-channel 16-bit counters.
 
 6 Verification
