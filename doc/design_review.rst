@@ -181,9 +181,9 @@ CR-3  A lint waiver of UNUSEDSIGNAL for the whole   review       The unread flag
 CR-4  ``mdt_pil`` carried the 40-bit job            area         A 1-bit slot index selects one of two job   ``pil.*``, ``make formal-pil``, the slot assertions of
       information through its 16-cycle side                      entries written at a job's first sample     ``mdt_pil_chk``, ``top.pileup``, ``top.pulse_first_512``
       pipeline (640 flops a lane)
-CR-5  The top-level cases had run with seeds 3 to   coverage     Every top-level case runs with seeds 3 to   ``make test-top SEEDS="3 4 5 6 7 8 9 10"`` (Verification
-      6 of the random initial state only once                    10 once before a release; CI keeps seeds    Plan, section 6.1)
-                                                                 1 and 2
+CR-5  The top-level cases had run with seeds 3 to   coverage     Every top-level case runs with seeds 3 to   ``make test-top SEEDS="3 4 5 6 7 8 9 10"`` on commit fc552d5
+      6 of the random initial state only once                    10 once before a release; CI keeps seeds    (Verification Plan, section 6.1); not yet run on the release
+                                                                 1 and 2                                     RTL (Known Issues, section 2)
 CR-6  The layout of ``mdt_reg`` missed setup on the timing       Unit inputs driven straight from a          ``make pnr`` of ``mdt_reg`` (fourth run, commit cac5787, met), ``make sta`` of the whole top
       path from the busy inputs to ``pslverr``,                  flip-flop of another unit get an input      (Layout document, sections 3 and 6)
       because every unit input had the 5 ns budget               budget of their own class, and the

@@ -276,8 +276,9 @@ response of its frame record is at most 21,500 cycles at N = 2,048 and 6,000
 cycles at N = 512, with 16 enabled channels and a memory that answers
 without stalls. The frame can only complete after its last shot, so shots
 after the last accepted event (dark shots at the end of a frame) add their
-periods to this figure. The known-issues list gives the case. Measured figures are listed in the README with the make
-target that measured them.
+periods to this figure. The known-issues list gives the case. The
+measured figures are listed in the README with the make target that
+measured them.
 
 6.3 RUN and STOP
 ----------------
@@ -610,12 +611,12 @@ next frame preparation. With CFG_SCALE_FWD.AUTO set every job is scaled by
 the rules of section 9.1, and the masks, CFG_SCALE_INV and CFG_SCALE_XSP are
 ignored. With AUTO clear, bit k of CFG_SCALE_FWD or CFG_SCALE_INV halves,
 with rounding, the output of the transform stage whose feedback delay is
-2^k, for template and data jobs alike; bits of stages unused at the frame's
+2^k, for template and data jobs alike. Bits of stages unused at the frame's
 N are ignored. The reset values of the masks and CFG_SCALE_XSP are given in
 the Transforms datasheet.
 
 RING_BASE and RING_SIZE can only be written while STATUS.RUNNING and
-STATUS.BUSY are both low; otherwise the write gets PSLVERR. RUNNING and the
+STATUS.BUSY are both low, and otherwise the write gets PSLVERR. RUNNING and the
 scheduler's part of BUSY (frames prepared, acquiring or processing) are
 taken in the access cycle of the write, and the writer's part (records
 queued or outstanding) in the cycle before it. A write whose access cycle
