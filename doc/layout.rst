@@ -6,9 +6,10 @@ Meerschaum-DTOF Layout
 ======
 
 The design is laid out unit by unit with the stock OpenROAD flow scripts
-and the IHP SG13G2 platform. The whole block (838,168 cells after ``make
-synth`` on commit ee5c25d, Synthesis and Timing, section 2.3) is far above the size that the flow places and routes in a few
-hours (about 30,000 cells an hour on eight cores), so every unit of
+and the IHP SG13G2 platform. The whole block (837,016 cells after ``make
+synth`` on the release RTL of commit cac5787, Synthesis and Timing, section
+2.4) is far above the size that the flow places and routes in a few hours
+(about 30,000 cells an hour on eight cores), so every unit of
 ``mdt_top`` is a run of its own, from the same ``syn/config.mk`` and the
 same ``syn/mdt_top.sdc``. The variable ``MDT_UNIT`` names the top module
 of the run. Without it the configuration is that of ``make synth`` for
