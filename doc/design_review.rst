@@ -163,8 +163,9 @@ C-4   Back-to-back events of one channel on         spec         The specificati
 
 The following table lists faults of the RTL, the testbench and the
 constraints found after every unit ran at the top level, two of them by the
-first layout runs and CR-8 to CR-19 by a line-by-line reading of the RTL
-and the testbench against the specification. Each is tied to the test or run that shows it.
+first layout runs and CR-8 to CR-19 by a line-by-line reading of the RTL and
+the testbench against the specification. Each is tied to the test or run
+that shows it.
 
 ===== ============================================= ============ =========================================== ==============================================================
 Id    Failing case                                  Severity     Fix                                         Test or run

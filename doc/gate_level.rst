@@ -172,19 +172,19 @@ macros. On the netlist of commit bfeea76 the CODED frame stopped with
 compared.
 
 The output samples of the inverse transform of lane 0 turned unknown on
-cycle 6,640 and the records of the lane on cycle 6,811. The unknown began
-in the least significant bit of the real part in the flop memory of stage
-0 of that transform (``fb_mem``), whose tail is read as the kept sample
-before it is ever written. In the fill phase the RTL keeps the input sample and ignores the
-old memory value, but synthesis merged that selection into the rounding
-and saturation logic, so the old value reached the kept bit on several
-paths that join again. In gates an unknown old value therefore gave an
-unknown kept bit, while every known old value gives the input sample. The
-stage 0 memory feeds itself, so the unknown was never cleared. It stayed
-in the lowest bit of stages 0 to 6 through the PULSE frame, whose records
-do not use the transforms, and spread to whole samples once the
-butterflies computed in the CODED frame. The macro stages also gave
-unknown read data on their first fill.
+cycle 6,640 and the records of the lane on cycle 6,811. The unknown began in
+the least significant bit of the real part in the flop memory of stage 0 of
+that transform (``fb_mem``), whose tail is read as the kept sample before it
+is ever written. In the fill phase the RTL keeps the input sample and
+ignores the old memory value, but synthesis merged that selection into the
+rounding and saturation logic, so the old value reached the kept bit on
+several paths that join again. In gates an unknown old value therefore gave
+an unknown kept bit, while every known old value gives the input sample. The
+stage 0 memory feeds itself, so the unknown was never cleared. It stayed in
+the lowest bit of stages 0 to 6 through the PULSE frame, whose records do
+not use the transforms, and spread to whole samples once the butterflies
+computed in the CODED frame. The macro stages also gave unknown read data on
+their first fill.
 
 Three checks showed that this was gate-level pessimism and not a fault of
 the design.

@@ -104,24 +104,24 @@ after ``rst_n`` rises. Reset returns every unit to idle, clears every counter,
 status and interrupt bit, sets every register to its reset value and clears
 the template valid bit. RAM contents are undefined after reset.
 
-While the block is in reset no port accepts or starts a transfer:
-``pready`` is low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``laser_fire`` are
-low, ``m_axi_bready`` is low, and TDC inputs are ignored. A burst that was
+While the block is in reset no port accepts or starts a transfer: ``pready``
+is low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``laser_fire`` are low,
+``m_axi_bready`` is low, and TDC inputs are ignored. A burst that was
 outstanding when reset was asserted is abandoned. Its response is ignored
 only if the interconnect is reset with the block or the response arrives
 before the first burst after reset is formed, one cycle ahead of its
 AWVALID. Every burst has ID 0, so a later response is taken as the response
-of the new burst, which advances RING_HEAD early and can raise FRAME_DONE.
-A write burst cut short by reset also leaves the slave waiting for beats
-that the next burst would supply. The interconnect should therefore be
-reset together with the block. After reset the histogram banks are swept
-to zero for 1,024 cycles (STATUS.SWEEP). TDC events are ignored during the sweep, APB
-accesses are served, and a RUN command written during the sweep takes effect
-when the sweep ends. The sweep is MAX_BINS / 2 cycles long, where MAX_BINS is
-the top's parameter (2,048 in the shipped build), so a reduced build made for
-layout or gate-level runs sweeps for fewer cycles. Such a build also refuses
-a CFG_BINS write above MAX_BINS with PSLVERR, and CFG_BINS resets to
-MAX_BINS in it.
+of the new burst, which advances RING_HEAD early and can raise FRAME_DONE. A
+write burst cut short by reset also leaves the slave waiting for beats that
+the next burst would supply. The interconnect should therefore be reset
+together with the block. After reset the histogram banks are swept to zero
+for 1,024 cycles (STATUS.SWEEP). TDC events are ignored during the sweep,
+APB accesses are served, and a RUN command written during the sweep takes
+effect when the sweep ends. The sweep is MAX_BINS / 2 cycles long, where
+MAX_BINS is the top's parameter (2,048 in the shipped build), so a reduced
+build made for layout or gate-level runs sweeps for fewer cycles. Such a
+build also refuses a CFG_BINS write above MAX_BINS with PSLVERR, and
+CFG_BINS resets to MAX_BINS in it.
 
 ``pready`` comes from a flop behind the synchronized reset, so it is also low
 in the first cycle after the block leaves reset, and a transfer whose access
@@ -231,10 +231,10 @@ For the histogram a channel's shot closes at the gate end, which is
 CFG_TDC_LAT + ceil((8 x dither + CFG_GATE + N x CFG_BINW) / 100) cycles
 after the fire strobe, or at its last-of-shot if that comes first. With the
 fire strobe in cycle F, cycle F + K is the last cycle in which an event of
-the shot is taken. Events after the close are discarded. When every enabled channel has closed the last
-shot of the frame, the frame's histograms are complete, so the time from the
-last accepted event to the start of processing is bounded by the gate span
-and not by the TDC range.
+the shot is taken. Events after the close are discarded. When every enabled
+channel has closed the last shot of the frame, the frame's histograms are
+complete, so the time from the last accepted event to the start of
+processing is bounded by the gate span and not by the TDC range.
 
 6 Frame Scheduling
 ==================
@@ -323,14 +323,24 @@ amplitude   113:96    correlation value at the peak, signed, in units of
                       U12.4 counts
 =========== ========= ======================================================
 
-The flags mean: EDGE, the peak is at lag 0, at lag N - 1 or, in PULSE mode, above N - 16,
-and is not interpolated; HSAT, a bin of the channel's histogram was at 4,095;
-CLAMP, the pile-up correction reached a zero denominator and later bins are
-dead; ASAT, an arithmetic stage saturated on the channel's data; NOTPL, a
-CODED frame without a valid template; NOBG, no background segment was free of
-dead bins, so no threshold exists and no echo is reported. ASAT is 0 in a
-NOTPL record, because the transforms of such a frame run on template spectrum
-RAM that no template job has written since reset.
+The following table gives the meaning of the record flags.
+
+====== =====================================================================
+Flag   Meaning
+====== =====================================================================
+EDGE   the peak is at lag 0, at lag N - 1 or, in PULSE mode, above N - 16,
+       and is not interpolated
+HSAT   a bin of the channel's histogram was at 4,095
+CLAMP  the pile-up correction reached a zero denominator, and later bins are
+       dead
+ASAT   an arithmetic stage saturated on the channel's data
+NOTPL  a CODED frame without a valid template
+NOBG   no background segment was free of dead bins, so no threshold exists
+       and no echo is reported
+====== =====================================================================
+
+ASAT is 0 in a NOTPL record, because the transforms of such a frame run on
+template spectrum RAM that no template job has written since reset.
 
 The following table gives the frame record.
 
@@ -442,8 +452,8 @@ order. Let H_0 = 0 and H_i the least integer H >= 0 with min(S, M 2^i) <=
 LIM 2^H. Forward stage i halves its output when H_i > H_(i-1), so no stage
 halves twice, and the job's forward exponent is H_n. A template job's
 spectrum is stored with its S, M, e and forward exponent, named S_t, M_t,
-e_t and H_t below, and with its peak T_pk, the largest abs(re) + abs(im) over the
-stored (conjugated) spectrum samples.
+e_t and H_t below, and with its peak T_pk, the largest abs(re) + abs(im)
+over the stored (conjugated) spectrum samples.
 
 For a data job with bounds S and M and forward exponent H_x, let P = S
 min(S_t, T_pk 2^H_t) and C = min(S M_t, M S_t). The product shift s is the
@@ -616,12 +626,12 @@ N are ignored. The reset values of the masks and CFG_SCALE_XSP are given in
 the Transforms datasheet.
 
 RING_BASE and RING_SIZE can only be written while STATUS.RUNNING and
-STATUS.BUSY are both low, and otherwise the write gets PSLVERR. RUNNING and the
-scheduler's part of BUSY (frames prepared, acquiring or processing) are
+STATUS.BUSY are both low, and otherwise the write gets PSLVERR. RUNNING and
+the scheduler's part of BUSY (frames prepared, acquiring or processing) are
 taken in the access cycle of the write, and the writer's part (records
-queued or outstanding) in the cycle before it. A write whose access cycle
-is the first cycle of the writer's busy time is therefore taken. An accepted write
-of either sets RING_HEAD and RING_TAIL to 0.
+queued or outstanding) in the cycle before it. A write whose access cycle is
+the first cycle of the writer's busy time is therefore taken. An accepted
+write of either sets RING_HEAD and RING_TAIL to 0.
 
 10.3 Template
 -------------
@@ -642,9 +652,9 @@ high gets PSLVERR and changes nothing.
 The correlation of section 9 holds the main return at the echo's lag,
 sidelobes at the lags where the code overlaps a shifted copy of itself, and
 the mean term 16 G b W1 of section 9.2, which the threshold adds and the SNR
-takes off. How an on-off keyed code of L chips, K of them ones, is loaded decides
-the sidelobes and the mean term. The following table gives both for photons
-that arrive on the ones chips, with the main return taken as 1.
+takes off. How an on-off keyed code of L chips, K of them ones, is loaded
+decides the sidelobes and the mean term. The following table gives both for
+photons that arrive on the ones chips, with the main return taken as 1.
 
 ========== ================================ ==========
 Template   Sidelobes of a random code       W1

@@ -154,10 +154,10 @@ that are not failures of a stated target.
   ignores fires while the block is in reset (``rst_n`` low and the first two
   edges after it rises), and the reset assertions of ``mdt_apb_chk``,
   ``mdt_reg_chk`` and ``mdt_wr_chk`` and the masked-write check of
-  ``mdt_ram_chk`` keep the previous edge's reset in a flag that starts at 0 instead of using ``$past``, whose register starts
-  from a random value. With these changes the top-level cases passed with
-  seeds 3 to 10 (commit fc552d5) except the listed known failures. CI runs
-  seeds 1 and 2.
+  ``mdt_ram_chk`` keep the previous edge's reset in a flag that starts at 0
+  instead of using ``$past``, whose register starts from a random value.
+  With these changes the top-level cases passed with seeds 3 to 10 (commit
+  fc552d5) except the listed known failures. CI runs seeds 1 and 2.
 - The ring check of RING_BASE and RING_SIZE takes ``wr_busy`` from the
   cycle before the access phase, so a write whose access cycle is the
   writer's first busy cycle is taken (Interface Specification, section

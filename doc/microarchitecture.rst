@@ -413,13 +413,13 @@ mdt_div          pipelined restoring divider, one quotient bit a stage
 
 The macro wrappers are instantiated only in the synthesis build, without
 ``MDT_RAM_MODEL``, and ``make ram-check`` simulates one of each (256x32)
-against the SRAM models of the PDK. A shape without a macro, or
-deeper than the largest macro (4,096 words single-port, 1,024 two-port),
-stops elaboration on a missing module in both builds. Each pin-group register is low
-in reset and high from the first edge after it, so a two-port write in the
-first cycle after reset is masked off. The single-port masks stay tied high
-because the reset sweep of ``mdt_hst`` writes in that cycle. The following
-table gives the ports of the two wrappers, which are those of
+against the SRAM models of the PDK. A shape without a macro, or deeper than
+the largest macro (4,096 words single-port, 1,024 two-port), stops
+elaboration on a missing module in both builds. Each pin-group register is
+low in reset and high from the first edge after it, so a two-port write in
+the first cycle after reset is masked off. The single-port masks stay tied
+high because the reset sweep of ``mdt_hst`` writes in that cycle. The
+following table gives the ports of the two wrappers, which are those of
 ``mdt_ram_sp`` and ``mdt_ram_2p``.
 
 ================ ===== ============ ==========================================

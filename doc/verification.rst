@@ -196,9 +196,10 @@ In NOTPL records the model gives ASAT 0 (Interface Specification, section
 7), and the flag is compared like every other bit of the record.
 
 The model was checked in the self-test bench on directed frames against
-expected values written as constants in the bench, on the datasheet case
-D - h = 1, h = 619, S = 620 (63,783), and for the transforms against a direct float correlation (SQNR
-of 63 to 74 dB at 256 to 2,048 points with a 256-chip template).
+expected values written as constants in the bench, on the datasheet case D -
+h = 1, h = 619, S = 620 (63,783), and for the transforms against a direct
+float correlation (SQNR of 63 to 74 dB at 256 to 2,048 points with a
+256-chip template).
 
 4 Float Model
 =============
@@ -472,14 +473,14 @@ detection floor and the template buffer. Unless noted they run CODED frames
 at 1 LSB bins with a gate of 200, CFG_PERIOD 64, dither, a coded echo and
 half an echo per channel, ambient light and foreign lidar. The coded_auto
 and coded_zs cases require that no record carries ASAT and compare the
-ranges with the float model. The coded_zs cases load a balanced on-off
-keyed code of random chip order as a zero-sum template (Interface
-Specification, section 10.3.1), +A on the chips that the photons follow and
--A on the others, and check that the template sums to zero. The coded_mask cases use the masks of coded_2048
-(CFG_SCALE_FWD 0x03C, CFG_SCALE_INV 0x180, CFG_SCALE_XSP 9) and are
-compared bit-exactly only. Since CFG_SCALE_FWD.AUTO is set at reset, the
-cases of the first table that run CODED frames use the automatic schedule,
-except saturate_coded.
+ranges with the float model. The coded_zs cases load a balanced on-off keyed
+code of random chip order as a zero-sum template (Interface Specification,
+section 10.3.1), +A on the chips that the photons follow and -A on the
+others, and check that the template sums to zero. The coded_mask cases use
+the masks of coded_2048 (CFG_SCALE_FWD 0x03C, CFG_SCALE_INV 0x180,
+CFG_SCALE_XSP 9) and are compared bit-exactly only. Since CFG_SCALE_FWD.AUTO
+is set at reset, the cases of the first table that run CODED frames use the
+automatic schedule, except saturate_coded.
 
 ========================== ================================================= ===============
 Case                       Scenario and checks                               Review item
@@ -877,11 +878,11 @@ The coded_zs cases were added after that run. The following table gives
 their results with seeds 1 and 2 (``make run-top.<case> SEEDS="1 2"``) on
 the bench of commit fc552d5, with the float figures of the float check of
 commit 20ef00e. The wall times are those of the first run on commit dd9f779,
-whose float check predates the find_peaks rule of section 4. Every record of every frame was bit-exact with
-the model and no record carried ASAT. Both seeds gave the same float
-figures, and the misses that the float check printed are listed in known
-issue K8. Wall is the simulator's wall time of seed 1, with two cases at a
-time on a shared machine.
+whose float check predates the find_peaks rule of section 4. Every record of
+every frame was bit-exact with the model and no record carried ASAT. Both
+seeds gave the same float figures, and the misses that the float check
+printed are listed in known issue K8. Wall is the simulator's wall time of
+seed 1, with two cases at a time on a shared machine.
 
 =================== ======== ====== ==================================
 Case                Result   Wall   Note

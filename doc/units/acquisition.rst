@@ -333,12 +333,12 @@ the force.
 
 The checkers assert that every accepted count steps only by a FIFO write of
 its own tag or by its clear, that no kept event is lost at a full FIFO
-without a drop pulse, that no write happens while full, that every written event carries
-the tag of a frame that has started and not yet closed, that fires keep
-CFG_PERIOD and never come while a last-of-shot is outstanding, that a
-timeout comes exactly 1,024 cycles after its fire, that ``seq_owed`` follows
-the owed-last-of-shot rule of section 3.3 (``a_owed``), and that no event
-offered while ``seq_owed[c]`` is high reaches the FIFO
+without a drop pulse, that no write happens while full, that every written
+event carries the tag of a frame that has started and not yet closed, that
+fires keep CFG_PERIOD and never come while a last-of-shot is outstanding,
+that a timeout comes exactly 1,024 cycles after its fire, that ``seq_owed``
+follows the owed-last-of-shot rule of section 3.3 (``a_owed``), and that no
+event offered while ``seq_owed[c]`` is high reaches the FIFO
 (``a_owed_discard``).
 
 The ``mdt_seq`` responder of the bench gives each channel's last-of-shot in

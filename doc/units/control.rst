@@ -7,13 +7,14 @@ Control Units: mdt_reg and mdt_wr
 
 ``mdt_reg`` is the APB4 slave of the block. It holds the settings, the two
 template buffers with their statistics, the command pulses, the ring
-registers, the statistics counters and the interrupt. ``mdt_wr`` queues the echo, no-echo and frame records
-of both lanes, gives them ring slots and writes them to memory as AXI4
-bursts. Both units run on ``clk`` with the synchronized active-low reset,
-and their ports are those of the Microarchitecture document, sections 4.6
-and 4.7. The register map and the record layout are those of the Interface
-Specification, sections 7, 8 and 10, and ``sw/mdt_regs.h`` gives the same
-offsets, fields and reset values to software.
+registers, the statistics counters and the interrupt. ``mdt_wr`` queues the
+echo, no-echo and frame records of both lanes, gives them ring slots and
+writes them to memory as AXI4 bursts. Both units run on ``clk`` with the
+synchronized active-low reset, and their ports are those of the
+Microarchitecture document, sections 4.6 and 4.7. The register map and the
+record layout are those of the Interface Specification, sections 7, 8 and
+10, and ``sw/mdt_regs.h`` gives the same offsets, fields and reset values to
+software.
 
 ``mdt_reg`` is split into ``mdt_reg`` (APB decode, settings, template
 buffers and their scan, commands, interrupt) and ``mdt_reg_stat``
@@ -132,31 +133,32 @@ every gate end inside the timeout whatever the other settings are.
 2.3 Settings
 ------------
 
-CFG_BINS and CFG_BINW are stored as 2-bit codes and read back as the
-written values. CFG_BINS resets to 2,048, or to ``MAX_BINS`` where the top's
+CFG_BINS and CFG_BINW are stored as 2-bit codes and read back as the written
+values. CFG_BINS resets to 2,048, or to ``MAX_BINS`` where the top's
 parameter is smaller, so the reset value is always legal. The parameter
-reaches ``mdt_reg`` from ``mdt_top``. ``reg_cfg`` carries the settings at the MDT_CFG_* offsets of
-``mdt_defs.vh``, FIR coefficient j in bits 123 + 12j up. FIR_COEF reads are
-sign-extended. The FIR coefficients reset to 0. CFG_SCALE_FWD resets to
-0xDFF, so AUTO is set, and its bit 11 drives ``reg_cfg[MDT_CFG_AUTO]``
-while bits 10:0 stay at MDT_CFG_SFWD_LSB. CFG_PK_MIN resets to 3 and sits
-at MDT_CFG_PKMIN_LSB.
+reaches ``mdt_reg`` from ``mdt_top``. ``reg_cfg`` carries the settings at
+the MDT_CFG_* offsets of ``mdt_defs.vh``, FIR coefficient j in bits 123 +
+12j up. FIR_COEF reads are sign-extended. The FIR coefficients reset to 0.
+CFG_SCALE_FWD resets to 0xDFF, so AUTO is set, and its bit 11 drives
+``reg_cfg[MDT_CFG_AUTO]`` while bits 10:0 stay at MDT_CFG_SFWD_LSB.
+CFG_PK_MIN resets to 3 and sits at MDT_CFG_PKMIN_LSB.
 
 2.4 Template buffers
 --------------------
 
-Both 256-sample buffers are the two halves of one ``mdt_ram_2p`` of
-512 x 16, which maps to RM_IHPSG13_2P_512x16. A pointer bit selects the
-committed half and is the top address bit of every port. The staging half
-is written through the write port by TPL_DATA at TPL_INDEX, and TPL_INDEX
-then advances modulo 256. The committed half is read through the read port,
-by ``sch_tpl_rd_en`` at ``sch_tpl_rd_addr`` or by the scan of section 2.5,
-and ``reg_tpl_rd_data`` follows two cycles later from the half that was
+Both 256-sample buffers are the two halves of one ``mdt_ram_2p`` of 512 x
+16, which maps to RM_IHPSG13_2P_512x16. A pointer bit selects the committed
+half and is the top address bit of every port. The staging half is written
+through the write port by TPL_DATA at TPL_INDEX, and TPL_INDEX then advances
+modulo 256. The committed half is read through the read port, by
+``sch_tpl_rd_en`` at ``sch_tpl_rd_addr`` or by the scan of section 2.5, and
+``reg_tpl_rd_data`` follows two cycles later from the half that was
 committed at the read. The macro read data is registered before the port,
 because the macro access leaves too little of the period for the output
 budget of the unit. That register loads only in the cycle after a
-``sch_tpl_rd_en`` read, so the scan leaves it unchanged. Because writes always go to the staging half and
-reads to the committed half, the ports never address the same word.
+``sch_tpl_rd_en`` read, so the scan leaves it unchanged. Because writes
+always go to the staging half and reads to the committed half, the ports
+never address the same word.
 
 LOAD_TPL flips the pointer, sets the valid bit, returns TPL_INDEX to 0,
 starts the scan and pulses ``reg_tpl_load``. Reset clears the valid bit,
