@@ -36,6 +36,10 @@ lane         mdt_lane
 top          mdt_top
 ============ ==============================================================
 
+The constant tables ``mdt_pil_tab`` and ``mdt_twiddle_rom`` are written by
+``scripts/gen_pil_tables.py`` and ``scripts/gen_twiddle.py``, which are
+committed with them. Every other file is written by hand.
+
 2 Conventions
 =============
 
