@@ -197,10 +197,11 @@ that are not failures of a stated target.
 - The top-level cases last ran with seeds 3 to 10 of the random initial
   state on commit fc552d5 (Verification Plan, section 6.1). The release
   RTL (commit cac5787) has run them with seeds 1 and 2 only.
-- The check run aims at half an hour. It took 26 minutes on an otherwise
-  idle 8-core machine on commit 331ad69 and 41 minutes on commit 1205d3a
-  on a machine shared with synthesis and layout runs. No run since commit
-  331ad69 has been timed on an idle machine.
+- The check run aims at half an hour. On an otherwise idle 8-core machine
+  it took 26 minutes on commit 331ad69 and 32 minutes on commit de7554b,
+  which is above the aim. The run of commit 1205d3a took 41 minutes on a
+  machine shared with synthesis and layout runs, and no later run has been
+  timed on an idle machine.
 - The eight inputs of ``mdt_wr`` that ``syn/mdt_top.sdc`` puts in the
   flop-input class since commit 955dc2c have not been through the check of
   ``make sta`` that each is driven straight from a flip-flop of another
