@@ -257,7 +257,8 @@ flight, a hit on a word in its add stage, and a merged add that saturates.
 --------------------
 
 The following table lists the figures measured by ``make test-hst`` (cases
-named) and by the SymbiYosys tasks of section 6.3.
+named, seed 1, on commit 955dc2c, whose RTL is the release RTL of commit
+cac5787) and by the SymbiYosys tasks of section 6.3 (``make formal-hst``).
 
 =============================== ============== ==================== =========
 Figure                          Target         Measured             Source

@@ -124,7 +124,7 @@ listed in the known-issues document.
 | Setup slack of register paths before placement, 80 MHz | 3 ns (margin before placement, Synthesis and Timing, section 3) | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns. Worst port path 1.552 ns (penable to pslverr). No untimed path apart from the waived SRAM test inputs (commit cac5787) | `make sta` |
 | Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch`, `mdt_pil`, the plan engine block `sdf_plan`, the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl`, and `mdt_reg` on the release RTL (commit cac5787) met (worst setup 0.170 ns, worst hold 0.088 ns; `mdt_sch` and `mdt_pil` on RTL that has changed since); `sdf_fiv_bf10` missed hold at the fast corner by 0.051 ns in its first run (commit 6a198d8); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), its third run with pin-group registers on the macro pins (commit 9207286) has no final report, and its fourth run (commit 6a198d8) routed every net without a DRC violation but misses setup by 0.144 ns and hold by 0.339 ns (listed with these figures); `mdt_reg` missed in its first two runs (-0.143 ns, then -0.432 ns on the `pslverr` through path) and met in its fourth; runs of `mdt_tdc`, `mdt_fir`, `mdt_pk`, `mdt_sch` and `mdt_xsp` on the release RTL ended in detailed routing without figures; `mdt_hst` and eight transform blocks not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
 | Gate-level simulation, netlist of `make synth` | one top-level test passes, and started from X in Icarus every control output is known after reset | reset and both frames pass, every record bit-exact (netlist of commit cac5787, the release RTL, and also of commits 590c61c and ee5c25d) | `make gls` |
-| Check run, `make check` through `.ci/run` | about half an hour | 26 minutes (commit 331ad69) and 32 minutes (commit de7554b) on an otherwise idle 8-core machine. 41 minutes on commit 1205d3a, on a machine shared with synthesis and layout runs | `.ci/run` |
+| Check run, `make check` through `.ci/run` | aim of half an hour | 26 minutes (commit 331ad69) and 32 minutes (commit de7554b) on an otherwise idle 8-core machine. 41 minutes on commit 1205d3a, on a machine shared with synthesis and layout runs | `.ci/run` |
 
 Known issues, including missed targets, are listed in the known-issues
 document in `doc/`.
