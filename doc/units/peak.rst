@@ -525,8 +525,10 @@ The float case uses Gaussian and triangular pulses of 1 to 4 bins width at
 random sub-bin positions with a peak SNR of 10 to 40, at every N. The float
 model takes the strongest local maximum above the threshold and its
 parabolic vertex. The requirement is a range within 1/16 bin on at least
-99 % of the detections. Measured by ``make run-pk.float``: 384 detections,
-384 within 1/16 bin, no miss, worst error 0.0025 bin.
+99 % of the detections. ``make run-pk.float`` measured 384 detections, 384
+within 1/16 bin, no miss and a worst error of 0.0025 bin on commit a8f2cf7,
+and the same figures on commit 955dc2c, whose RTL is the release RTL of
+commit cac5787.
 
 7 Limits
 ========
