@@ -114,7 +114,7 @@ listed in the known-issues document.
 | Latency at 512 bins in either mode, from the last accepted timestamp to the last AXI write response | at most 6,000 cycles | PULSE: 5,837 cycles worst (dark last shot), seeds 3 to 6, commit 590c61c, and the same with seed 1 on commit 557ebcd. With three dark shots at the end of each frame, 7,234 cycles (worst of four frames, known issue K3) in the same runs and again with seeds 1 and 2 in `.ci/run` on commit 1205d3a, where every other enforced case at 512 bins passed. CODED: 5,565 cycles worst (coded_short, first frame with its template job), 5,432 (coded_mask_512_multi), seed 1, commit 557ebcd | `make test-top`, `make top-latency` |
 | Correlation SQNR against float64 on full-scale random histograms, 256-chip random binary template | at least 55 dB at every FFT size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms, bench seed 1, commit fb77241, and the same figures on commit 955dc2c (release RTL) | `make sdf-sqnr` |
 | Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON, commits fb77241 and 955dc2c | `make sdf-sqnr` |
-| Pile-up output against float64 | within 2 LSB | 1.027 LSB worst over the 354,736 live bins compared at the unit outputs. 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (seed 1, commit 06b1ab9) | `make run-pil.sweep` (part of `make test-pil`) |
+| Pile-up output against float64 | within 2 LSB | 1.033 LSB worst over the 359,220 live bins compared at the unit outputs (seed 1, commit 955dc2c, release RTL), 1.027 LSB over 354,736 bins on commit 06b1ab9. 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (both commits) | `make run-pil.sweep` (part of `make test-pil`) |
 | Events lost at 16 channels, one event per 4 cycles each with 4-event bursts, all on one bin | none | none in the `hst` cases at the specified rate and in `top.rate_burst` (1,920 events a frame, seeds 3 to 6, commit 590c61c). Both passed with seeds 1 and 2 in `.ci/run` on commit 1205d3a, and the `hst` cases again with seed 1 on commit 955dc2c | `make test-hst`, `make run-top.rate_burst` |
 | Histogram totals against accepted events | equal exactly | every bin read equals the scoreboard's count of accepted events in every `hst` case, and CH_RATE of every channel equals the events sent in `top.rate_burst`. Both passed with seeds 1 and 2 in `.ci/run` on commit 1205d3a | `make test-hst`, `make run-top.rate_burst` |
 | Range within 1/16 bin of the float model, detections at peak SNR of 10 or more, misses printed | at least 99 % of detections | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131, seeds 3 to 6, commit 590c61c). Peak unit 384 of 384 (commits a8f2cf7 and 955dc2c). CODED lane model 150 of 150 (commit fc947cd). CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips (seeds 1 and 2 in `.ci/run` on commit 1205d3a), 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %, seeds 1 and 2, commit fc552d5) and 99.5 % with chips of random height (commit 590c61c). Every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
