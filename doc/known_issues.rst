@@ -16,8 +16,9 @@ K3    The latency target is measured from the last accepted timestamp, so
       dark shots at the end of a frame add their periods to it. With three
       dark shots of 600 cycles at the end of 512-bin frames the measured
       latency is up to 7,234 cycles against 6,000 (``make top-latency``, case
-      ``top.dark_tail_512``, seeds 3 to 6 on commit 590c61c). The figures
-      of all four frames are the case's known-failure signature, which
+      ``top.dark_tail_512``, seeds 3 to 6 on commit 590c61c, and seed 1 on
+      commit 955dc2c, whose RTL is the release RTL). The figures of all
+      four frames are the case's known-failure signature, which
       ``.ci/run`` matched with seeds 1 and 2 on commit 1205d3a. No schedule
       can complete a frame before its last shot. Frames whose last shot
       takes an event stay within the target (``top.dark_last_512``).

@@ -763,7 +763,9 @@ carries the template job. The bound is given for 2,048 and 512 bins, so
 prints the largest latency of each. With seed 1 on commit 557ebcd the CODED
 frames reached at most 5,565 cycles at 512 bins (coded_short, frame 0 with
 its template job, the later frames 5,424 to 5,436) and 20,789 cycles at
-2,048 bins (coded_mask_2048_multi, frame 0). The bench builds from the file
+2,048 bins (coded_mask_2048_multi, frame 0). ``make top-latency`` with
+seed 1 on commit 955dc2c, whose RTL is the release RTL, gave the same
+largest latency in every case as these runs and those of section 6.1. The bench builds from the file
 list ``rtl/mdt_top.f``.
 
 6.1 Results
