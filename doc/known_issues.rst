@@ -111,6 +111,15 @@ K9    The feedback delays of 32 and 64 samples of the transforms are still
       the RAM wrapper's 4,096-bit macro limit, and a RAM stage would add two
       cycles of latency each. Moving them needs a smaller macro rule in the
       wrapper and is not done.
+K10   ``make sta`` fails on the netlist of the release RTL (commit cac5787)
+      with the checks and the SDC of the current tree. Bit 12 of
+      ``reg_ring_size`` reaches ``mdt_wr`` through an inverter in
+      ``mdt_reg``, because synthesis keeps the set reset bit of RING_SIZE
+      inverted in its flip-flop, so that input is not driven straight from
+      a flip-flop as the flop-input budget of ``mdt_wr`` assumes (Synthesis
+      and Timing, section 3.6). Neither the SDC class nor the register has
+      been changed. The layout runs of ``mdt_wr`` with that class rest on
+      the same assumption.
 ===== ======================================================================
 
 2 Limitations
@@ -148,7 +157,11 @@ that are not failures of a stated target.
 - Hold is not met with ideal clocks before placement (``make sta`` on
   the release RTL, commit cac5787: worst -0.981 ns at the slow corner and
   -0.524 ns at the fast corner, at SRAM data-in pins). It is left to the
-  repair after clock-tree synthesis.
+  repair after clock-tree synthesis. For the same reason removal at the
+  reset pins is below 0 ns at the fast corner (-0.083 ns worst, every pin
+  reached from the synchronizer), which is left to the layout runs, and the
+  reset tree of ``mdt_top`` is in no layout run (Synthesis and Timing,
+  sections 3.3 and 3.6).
 - The block's flops keep their random initial values up to the first rising
   edge in reset when the reset synchronizer's output starts low, so no check
   of the top-level testbench looks at that edge. Its TDC contract checker
@@ -203,8 +216,4 @@ that are not failures of a stated target.
   which is above the aim. The run of commit 1205d3a took 41 minutes on a
   machine shared with synthesis and layout runs, and no later run has been
   timed on an idle machine.
-- The eight inputs of ``mdt_wr`` that ``syn/mdt_top.sdc`` puts in the
-  flop-input class since commit 955dc2c have not been through the check of
-  ``make sta`` that each is driven straight from a flip-flop of another
-  unit (Synthesis and Timing, section 3.2). The last ``make sta`` (commit
-  cac5787) checked the three inputs of ``mdt_reg`` only.
+
