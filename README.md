@@ -88,8 +88,8 @@ on an otherwise idle machine, on commit de7554b, took 32 minutes (1,925 s)
 and ended with 279 passed, 0 failed. Later commits change documents, the
 layout settings of `syn/config.mk` and `syn/mdt_top.sdc` and the checks of
 `make sta`, and add the self-test of those checks to `make check`. No RTL
-or testbench file has changed since commit 1205d3a, but `make check` has not
-been run since.
+or simulation testbench file has changed since commit 1205d3a, but `make
+check` has not been run since.
 
 | Target | What it does |
 |---|---|
