@@ -234,8 +234,11 @@ needs no snapshot after the last fire of a frame.
 ==================
 
 The following table gives the figures measured by the unit benches. The
-requirement for the event rate is one event per 4 cycles per channel with
-bursts of 4.
+cycle models of section 6 compare these outputs in every cycle, so the
+named case fails when a figure changes. Every case of both benches passed
+with seed 1 on commit 955dc2c, whose RTL is the release RTL of commit
+cac5787. The requirement for the event rate is one event per 4 cycles per
+channel with bursts of 4.
 
 ================================================ ============= ========================
 Figure                                           Value         Make target
@@ -255,8 +258,9 @@ fire to ``seq_shot_timeout``                     1,024 cycles  ``make test-seq``
 
 The 80 MHz target is checked for the whole block before placement by
 ``make sta`` (Synthesis and Timing document, section 3). ``mdt_seq`` meets
-it after layout (Layout document, section 6). ``mdt_tdc`` has not been laid
-out yet. The deepest paths by construction are the 17-bit remainder add and
+it after layout (Layout document, section 6). The layout runs of
+``mdt_tdc`` were ended in detailed routing and have no figures (known issue
+K6). The deepest paths by construction are the 17-bit remainder add and
 the per-channel 16-bit counters.
 
 6 Verification
@@ -329,12 +333,12 @@ the force.
 
 The checkers assert that every accepted count steps only by a FIFO write of
 its own tag or by its clear, that no kept event is lost at a full FIFO
-without a drop pulse, that no write happens while full, that every written event carries
-the tag of a frame that has started and not yet closed, that fires keep
-CFG_PERIOD and never come while a last-of-shot is outstanding, that a
-timeout comes exactly 1,024 cycles after its fire, that ``seq_owed`` follows
-the owed-last-of-shot rule of section 3.3 (``a_owed``), and that no event
-offered while ``seq_owed[c]`` is high reaches the FIFO
+without a drop pulse, that no write happens while full, that every written
+event carries the tag of a frame that has started and not yet closed, that
+fires keep CFG_PERIOD and never come while a last-of-shot is outstanding,
+that a timeout comes exactly 1,024 cycles after its fire, that ``seq_owed``
+follows the owed-last-of-shot rule of section 3.3 (``a_owed``), and that no
+event offered while ``seq_owed[c]`` is high reaches the FIFO
 (``a_owed_discard``).
 
 The ``mdt_seq`` responder of the bench gives each channel's last-of-shot in
