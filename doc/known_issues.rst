@@ -111,15 +111,6 @@ K9    The feedback delays of 32 and 64 samples of the transforms are still
       the RAM wrapper's 4,096-bit macro limit, and a RAM stage would add two
       cycles of latency each. Moving them needs a smaller macro rule in the
       wrapper and is not done.
-K10   ``make sta`` fails on the netlist of the release RTL (commit cac5787)
-      with the checks and the SDC of the current tree. Bit 12 of
-      ``reg_ring_size`` reaches ``mdt_wr`` through an inverter in
-      ``mdt_reg``, because synthesis keeps the set reset bit of RING_SIZE
-      inverted in its flip-flop, so that input is not driven straight from
-      a flip-flop as the flop-input budget of ``mdt_wr`` assumes (Synthesis
-      and Timing, section 3.6). Neither the SDC class nor the register has
-      been changed. The layout runs of ``mdt_wr`` with that class rest on
-      the same assumption.
 ===== ======================================================================
 
 2 Limitations

@@ -125,7 +125,7 @@ listed in the known-issues document.
 | Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 99.5 % of lines (1,856 of 1,865), 99.8 % of branches (1,227 of 1,230), every cover point hit, from 506 coverage files of 253 cases, the eleven listed known failures included with their matched failure lines (`.ci/run` on a fresh clone of commit 1205d3a) | `make check` (instrumented runs, then `make coverage-report`) |
 | Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by a case that passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` on a fresh clone of commit 1205d3a) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 837,016 cells, 96,826 flip-flops, 20.64 mm2 with 7.82 mm2 of SRAM macros (commit cac5787, the release RTL) | `make synth`, `make synth-report` |
-| Setup slack of register paths before placement, 80 MHz | 3 ns (margin before placement, Synthesis and Timing, section 3) | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns. Worst port path 1.552 ns (penable to pslverr). No untimed path apart from the waived SRAM test inputs (commit cac5787). With the current checks and SDC the same netlist keeps these slacks, meets recovery by 11.8 ns and fails the flop-input check of `mdt_wr` on bit 12 of `reg_ring_size` (Synthesis and Timing, section 3.6, known issue K10) | `make sta` |
+| Setup slack of register paths before placement, 80 MHz | 3 ns (margin before placement, Synthesis and Timing, section 3) | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns. Worst port path 1.552 ns (penable to pslverr). No untimed path apart from the waived SRAM test inputs (commit cac5787). With the checks and SDC of commit 955dc2c and later the same netlist keeps these slacks, passes the flop-input checks of `mdt_reg` and `mdt_wr` and meets recovery from the reset synchronizer by 11.806 ns (Synthesis and Timing, section 3.6) | `make sta` |
 | Layout at 80 MHz, slow and fast corners | every net routed, no DRC violation, no negative slack | `mdt_seq`, `mdt_sch`, `mdt_pil`, the plan engine block `sdf_plan`, the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl`, and `mdt_reg` on the release RTL (commit cac5787) met (worst setup 0.170 ns, worst hold 0.088 ns; `mdt_sch` and `mdt_pil` on RTL that has changed since); `sdf_fiv_bf10` missed hold at the fast corner by 0.051 ns in its first run (commit 6a198d8); `mdt_wr` missed in its first two runs (global routing overflow at the macro pin edges), its third run with pin-group registers on the macro pins (commit 9207286) has no final report, and its fourth run (commit 6a198d8) routed every net without a DRC violation but misses setup by 0.144 ns and hold by 0.339 ns (listed with these figures); `mdt_reg` missed in its first two runs (-0.143 ns, then -0.432 ns on the `pslverr` through path) and met in its fourth; runs of `mdt_tdc`, `mdt_fir`, `mdt_pk`, `mdt_sch` and `mdt_xsp` on the release RTL ended in detailed routing without figures; `mdt_hst` and eight transform blocks not yet laid out (known issue K6) | `make pnr`, `make pnr-report` |
 | Gate-level simulation, netlist of `make synth` | one top-level test passes, and started from X in Icarus every control output is known after reset | reset and both frames pass, every record bit-exact (netlist of commit cac5787, the release RTL, and also of commits 590c61c and ee5c25d) | `make gls` |
 | Check run, `make check` through `.ci/run` | aim of half an hour | 26 minutes (commit 331ad69) and 32 minutes (commit de7554b) on an otherwise idle 8-core machine. 41 minutes on commit 1205d3a, on a machine shared with synthesis and layout runs | `.ci/run` |
