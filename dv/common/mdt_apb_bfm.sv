@@ -42,6 +42,16 @@ module mdt_apb_bfm (
   int transfers = 0;
   int since_reset = 0;
 
+  // With back_to_back set, a transfer is handed back on the rising edge that
+  // ends its access phase, so a caller that asks for the next one in that
+  // time step gets its setup phase in the following cycle. joined counts the
+  // setup phases that followed an access phase with no idle cycle, and
+  // joined_ticket marks the tickets of those transfers.
+  bit back_to_back = 0;
+  int joined = 0;
+  bit joined_ticket[int];
+  bit select_held = 0;
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -89,8 +99,10 @@ module mdt_apb_bfm (
     forever begin
       req_t req;
       int   wait_edges;
+      bit   handed;
       while (req_q.size() == 0) @(negedge clk);
       req = req_q.pop_front();
+      if (select_held) joined_ticket[completed] = 1;
 
       psel    <= 1'b1;
       penable <= 1'b0;
@@ -117,18 +129,30 @@ module mdt_apb_bfm (
       rsp_err[completed]  = pslverr;
       waits += wait_edges;
       transfers++;
+      // the mode is taken once, because a caller may change it on handover
+      handed = back_to_back;
+      if (handed) completed++;
 
       // Back to back, the next setup phase follows at once. psel is driven
       // once per edge, because two nonblocking writes of it in one time step
       // left it low in the access phase under Verilator.
       @(negedge clk);
-      completed++;
-      if (req_q.size() == 0) begin
+      if (!handed) completed++;
+      select_held = req_q.size() != 0;
+      if (!select_held) begin
         psel    <= 1'b0;
         penable <= 1'b0;
+      end else begin
+        joined++;
       end
     end
   end
+
+  // Every ticket after the first of a run went out back to back
+  function automatic bit joined_run(input int first, input int count);
+    for (int t = first + 1; t < first + count; t++) if (!joined_ticket.exists(t)) return 0;
+    return 1;
+  endfunction
 
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit err);

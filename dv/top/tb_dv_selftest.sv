@@ -154,6 +154,14 @@ module tb_dv_selftest;
   int          apb_waited = 0;
   int          slave_head = 0;
   bit          ready_in_reset = 0;
+  int          apb_joins = 0;
+  logic        apb_done_before = 1'b0;
+
+  // setup phases right after a completed access phase, seen on the wires
+  always @(posedge clk) begin
+    if (apb_done_before && psel && !penable) apb_joins++;
+    apb_done_before <= psel && penable && pready;
+  end
 
   always @(posedge clk) begin
     if (psel && penable && pready) begin
@@ -565,6 +573,33 @@ module tb_dv_selftest;
     u_apb.rd_check(12'h020, 32'h12BB_56DD, 32'hFFFF_FFFF);
     u_apb.zero_wait = 1;
     apb_waits = 0;
+
+    // Back-to-back mode: each call's setup phase follows the previous access
+    // phase, and a read sees the write before it
+    begin
+      int joins_before, joined_before, first;
+      joins_before  = apb_joins;
+      joined_before = u_apb.joined;
+      first         = u_apb.issued;
+      u_apb.wr(12'h024, 32'h0000_0001);
+      u_apb.rd_check(12'h024, 32'h0000_0001, 32'hFFFF_FFFF);
+      if (apb_joins != joins_before || u_apb.joined != joined_before ||
+          u_apb.joined_run(first, 2))
+        dv_fail("idle cycle missing between two calls in the default mode");
+      first = u_apb.issued;
+      u_apb.back_to_back = 1;
+      u_apb.wr(12'h024, 32'h5555_AAAA);
+      u_apb.rd_check(12'h024, 32'h5555_AAAA, 32'hFFFF_FFFF);
+      u_apb.wr_err(12'hFFC, 32'h1);
+      u_apb.write(12'h024, 32'hFFFF_FFFF, 4'b1000, err);
+      u_apb.rd_check(12'h024, 32'hFF55_AAAA, 32'hFFFF_FFFF);
+      u_apb.back_to_back = 0;
+      if (err) dv_fail("unexpected PSLVERR back to back");
+      if (apb_joins - joins_before != 4 || u_apb.joined - joined_before != 4 ||
+          !u_apb.joined_run(first, 5))
+        dv_fail($sformatf("%0d transfers joined on the wires and %0d by the model, 4 expected",
+                          apb_joins - joins_before, u_apb.joined - joined_before));
+    end
 
     ready_in_reset = 1;
     expect_fail = "PREADY high in reset";
