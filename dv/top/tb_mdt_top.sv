@@ -1983,10 +1983,13 @@ module tb_mdt_top;
       "reset_first_cycle": case_reset_first_cycle();
       "tdc_overflow": case_tdc_overflow();
       "tdc_distinct_rate": case_tdc_distinct_rate();
+      "regs_back_to_back": case_regs_back_to_back();
+      "ring_write_frame_end": case_ring_write_frame_end();
       default: ;
     endcase
     if (test_name inside {"long_random", "regs_map", "reset_alone", "reset_traffic",
-                          "reset_first_cycle", "tdc_overflow", "tdc_distinct_rate"})
+                          "reset_first_cycle", "tdc_overflow", "tdc_distinct_rate",
+                          "regs_back_to_back", "ring_write_frame_end"})
       case_done = 1;
   end
 
@@ -2167,7 +2170,9 @@ module tb_mdt_top;
                             "reset_traffic",
                             "reset_first_cycle",
                             "tdc_overflow",
-                            "tdc_distinct_rate"}))
+                            "tdc_distinct_rate",
+                            "regs_back_to_back",
+                            "ring_write_frame_end"}))
       dv_fail({"unknown case ", test_name});
   end
 

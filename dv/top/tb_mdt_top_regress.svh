@@ -1396,3 +1396,406 @@ task automatic case_tdc_distinct_rate();
   $display("distinct: %0d events lost in all, %0d in the last frame, %0d runs of %0d a frame",
            drops_total, drops_last, runs, DISTINCT_RUN);
 endtask
+
+// ============================================================================
+// Back-to-back register access
+// ============================================================================
+// A sequence runs with the APB model in back-to-back mode, so each setup
+// phase follows the previous access phase with no idle cycle. No other
+// process uses the bus meanwhile, which b2b_end checks by the tickets.
+localparam logic [31:0] RING_BASE_ALT = 32'h8004_0000;
+localparam STATUS_RUN_BUSY = (1 << MDT_STATUS_RUNNING) | (1 << MDT_STATUS_BUSY);
+
+int b2b_first = 0;
+
+task automatic b2b_begin();
+  b2b_first          = u_apb.issued;
+  u_apb.back_to_back = 1;
+endtask
+
+task automatic b2b_end(input string what, input int count);
+  u_apb.back_to_back = 0;
+  if (u_apb.issued - b2b_first != count || !u_apb.joined_run(b2b_first, count))
+    dv_fail($sformatf(
+            "%s: %0d transfers from ticket %0d, %0d back to back expected",
+            what,
+            u_apb.issued - b2b_first,
+            b2b_first,
+            count
+            ));
+endtask
+
+// STATUS against sections 6.3 and 10.1 of the Interface Specification. An
+// expected RUNNING or BUSY of -1 takes either value. A buffer that is not
+// FREE belongs to a frame that is prepared, acquiring or processing.
+function automatic void status_check(input string what, input logic [31:0] v, input int running,
+                                     input int busy);
+  logic [2:0] buf0, buf1;
+  buf0 = v[MDT_STATUS_BUF0_LSB+:3];
+  buf1 = v[MDT_STATUS_BUF1_LSB+:3];
+  if (running >= 0 && v[MDT_STATUS_RUNNING] != running[0])
+    dv_fail($sformatf("%s: STATUS %08h, RUNNING %0d expected", what, v, running));
+  if (busy >= 0 && v[MDT_STATUS_BUSY] != busy[0])
+    dv_fail($sformatf("%s: STATUS %08h, BUSY %0d expected", what, v, busy));
+  if (buf0 > MDT_BUF_PROC || buf1 > MDT_BUF_PROC)
+    dv_fail($sformatf("%s: STATUS %08h with an undefined buffer state", what, v));
+  if ((buf0 != MDT_BUF_FREE || buf1 != MDT_BUF_FREE) && !v[MDT_STATUS_BUSY])
+    dv_fail($sformatf("%s: STATUS %08h, a buffer is owned and BUSY is low", what, v));
+endfunction
+
+// Ring reader and memory model moved to a ring that the block accepted
+task automatic ring_follow(input logic [31:0] base, input int size);
+  ring_base_q     = base;
+  ring_size_q     = size;
+  ring_tail       = 0;
+  u_mem.ring_base = base;
+  u_mem.ring_size = size;
+  u_mem.slot_unread.delete();
+endtask
+
+// Records whose write responses returned before an accepted ring write and
+// that firmware had not read, taken from memory because RING_HEAD is now 0
+task automatic ring_drain_memory();
+  while (u_mem.slot_unread.exists(ring_tail) && u_mem.slot_unread[ring_tail]) begin
+    logic [ 31:0] addr;
+    logic [127:0] rec;
+    addr        = ring_base_q + 32'(ring_tail) * 16;
+    rec[63:0]   = u_mem.peek(addr);
+    rec[127:64] = u_mem.peek(addr + 8);
+    ring_recs.push_back(rec);
+    ring_bcycle.push_back(u_mem.slot_bcycle[ring_tail]);
+    u_mem.release_slot(ring_tail);
+    ring_tail = (ring_tail + 1 == ring_size_q) ? 0 : ring_tail + 1;
+    ring_total++;
+  end
+endtask
+
+// Slots between the tail that firmware wrote and a RING_HEAD read
+function automatic int ring_unread(input logic [31:0] head);
+  return (int'(head) - ring_tail + ring_size_q) % ring_size_q;
+endfunction
+
+// Refused ring write: the register, RING_TAIL and RING_HEAD keep their values
+task automatic ring_kept(input string what, input logic [31:0] base, input logic [31:0] size,
+                         input logic [31:0] head, input logic [31:0] tail);
+  if (base != ring_base_q || int'(size) != ring_size_q)
+    dv_fail($sformatf(
+            "%s: RING_BASE %08h RING_SIZE %0d after a refused write, %08h and %0d expected",
+            what,
+            base,
+            size,
+            ring_base_q,
+            ring_size_q
+            ));
+  if (int'(tail) != ring_tail)
+    dv_fail($sformatf("%s: RING_TAIL %0d after a refused write, %0d expected", what, tail,
+                      ring_tail));
+  // After a poll at most three frames write records: one processing, one
+  // acquiring and one prepared, each with four echoes a channel at most
+  if (ring_unread(head) > 3 * (4 * NC + 1))
+    dv_fail($sformatf("%s: RING_HEAD %0d after a refused write with RING_TAIL %0d", what, head,
+                      ring_tail));
+endtask
+
+// RUN during the sweep is held and STOP before the sweep ends cancels it
+task automatic b2b_sweep();
+  logic [31:0] s0, s1, s2;
+  do_reset(5);
+  repeat (8) @(negedge clk);
+  b2b_begin();
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+  u_apb.rd(MDT_ADDR_STATUS, s1);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  u_apb.rd(MDT_ADDR_STATUS, s2);
+  b2b_end("RUN and STOP in the sweep", 5);
+  if (!s0[MDT_STATUS_SWEEP] || !s1[MDT_STATUS_SWEEP])
+    dv_fail($sformatf("STATUS %08h and %08h, the sweep is over too early", s0, s1));
+  status_check("before RUN in the sweep", s0, 0, 0);
+  status_check("right after RUN in the sweep", s1, 0, 0);
+  status_check("right after STOP in the sweep", s2, 0, 0);
+  wait_sweep_done();
+  repeat (2000) @(negedge clk);
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  status_check("after the sweep with RUN cancelled", s0, 0, 0);
+  if (u_laser.fires != 0) dv_fail($sformatf("%0d fires after RUN and STOP in the sweep", u_laser.fires));
+endtask
+
+task automatic case_regs_back_to_back();
+  mdt_cfg_t cfg;
+  logic [31:0] s0, s1, base, size, head, tail, head0;
+  bit err;
+  int fires_before;
+
+  b2b_sweep();
+
+  cfg        = pulse_cfg(MDT_SIZE_512, 0);
+  cfg.shots  = 8;
+  cfg.period = 400;
+  configure(cfg);
+  ring_default(1024);
+  photons_default(cfg, 3.0, 10.0);
+  u_tdc.range_lsb = 30000;
+  start_run();
+  run_frames(2);
+  stop_and_drain();
+
+  // idle: RING_BASE, then the pointers, STATUS and the ring registers
+  u_apb.rd(MDT_ADDR_RING_HEAD, head0);
+  if (head0 == 0) dv_fail("RING_HEAD 0 after two frames, the pointer reset cannot be seen");
+  b2b_begin();
+  u_apb.write(MDT_ADDR_RING_BASE, RING_BASE_ALT, 4'hF, err);
+  u_apb.rd(MDT_ADDR_RING_HEAD, head);
+  u_apb.rd(MDT_ADDR_RING_TAIL, tail);
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  u_apb.rd(MDT_ADDR_RING_BASE, base);
+  u_apb.rd(MDT_ADDR_RING_SIZE, size);
+  b2b_end("RING_BASE while idle", 6);
+  if (err) dv_fail("PSLVERR on RING_BASE while idle");
+  if (head != 0 || tail != 0)
+    dv_fail($sformatf("RING_HEAD %0d RING_TAIL %0d right after an accepted RING_BASE", head, tail));
+  status_check("right after RING_BASE while idle", s0, 0, 0);
+  if (base != RING_BASE_ALT || size != 1024)
+    dv_fail($sformatf("RING_BASE %08h RING_SIZE %0d right after RING_BASE", base, size));
+  ring_follow(RING_BASE_ALT, 1024);
+
+  // idle: RUN, then STATUS and a ring write that RUNNING refuses
+  u_laser.seed_lfsr(cfg_now.seed);
+  u_laser.restart();
+  b2b_begin();
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  u_apb.write(MDT_ADDR_RING_SIZE, 512, 4'hF, err);
+  u_apb.rd(MDT_ADDR_RING_SIZE, size);
+  u_apb.rd(MDT_ADDR_RING_HEAD, head);
+  u_apb.rd(MDT_ADDR_RING_TAIL, tail);
+  u_apb.rd(MDT_ADDR_RING_BASE, base);
+  b2b_end("RUN while idle", 7);
+  status_check("right after RUN", s0, 1, -1);
+  if (!err) dv_fail("no PSLVERR on RING_SIZE right after RUN");
+  ring_kept("RING_SIZE right after RUN", base, size, head, tail);
+  run_frames(2);
+
+  // running, in acquisition: RUN again and a ring write, both without effect
+  fw_poll();
+  while (!laser_fire) @(negedge clk);
+  b2b_begin();
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  u_apb.write(MDT_ADDR_RING_BASE, RING_BASE, 4'hF, err);
+  u_apb.rd(MDT_ADDR_RING_BASE, base);
+  u_apb.rd(MDT_ADDR_RING_SIZE, size);
+  u_apb.rd(MDT_ADDR_RING_HEAD, head);
+  u_apb.rd(MDT_ADDR_RING_TAIL, tail);
+  u_apb.rd(MDT_ADDR_STATUS, s1);
+  b2b_end("RUN while running", 8);
+  status_check("right after RUN while running", s0, 1, 1);
+  status_check("after a ring write while running", s1, 1, 1);
+  if (!err) dv_fail("no PSLVERR on RING_BASE while running");
+  ring_kept("RING_BASE while running", base, size, head, tail);
+  run_frames(1);
+
+  // running, in acquisition: STOP, then STATUS and a ring write that BUSY
+  // refuses
+  fw_poll();
+  while (!laser_fire) @(negedge clk);
+  b2b_begin();
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  u_apb.write(MDT_ADDR_RING_SIZE, 512, 4'hF, err);
+  u_apb.rd(MDT_ADDR_RING_SIZE, size);
+  u_apb.rd(MDT_ADDR_RING_BASE, base);
+  u_apb.rd(MDT_ADDR_RING_TAIL, tail);
+  u_apb.rd(MDT_ADDR_RING_HEAD, head);
+  u_apb.rd(MDT_ADDR_STATUS, s1);
+  b2b_end("STOP while running", 8);
+  status_check("right after STOP while acquiring", s0, 0, 1);
+  status_check("after a ring write with a frame in flight", s1, 0, 1);
+  if (!err) dv_fail("no PSLVERR on RING_SIZE with a frame in flight after STOP");
+  ring_kept("RING_SIZE after STOP", base, size, head, tail);
+  stop_and_drain();
+
+  // idle: STOP, then STATUS and RING_SIZE taken
+  u_apb.rd(MDT_ADDR_RING_HEAD, head0);
+  if (head0 == 0) dv_fail("RING_HEAD 0 after the frames, the pointer reset cannot be seen");
+  b2b_begin();
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  u_apb.write(MDT_ADDR_RING_SIZE, 512, 4'hF, err);
+  u_apb.rd(MDT_ADDR_RING_HEAD, head);
+  u_apb.rd(MDT_ADDR_RING_TAIL, tail);
+  u_apb.rd(MDT_ADDR_RING_SIZE, size);
+  u_apb.rd(MDT_ADDR_RING_BASE, base);
+  u_apb.rd(MDT_ADDR_STATUS, s1);
+  b2b_end("STOP while idle", 8);
+  status_check("right after STOP while idle", s0, 0, 0);
+  status_check("right after RING_SIZE while idle", s1, 0, 0);
+  if (err) dv_fail("PSLVERR on RING_SIZE while idle");
+  if (head != 0 || tail != 0)
+    dv_fail($sformatf("RING_HEAD %0d RING_TAIL %0d right after an accepted RING_SIZE", head, tail));
+  if (base != RING_BASE_ALT || size != 512)
+    dv_fail($sformatf("RING_BASE %08h RING_SIZE %0d right after RING_SIZE", base, size));
+  ring_follow(RING_BASE_ALT, 512);
+
+  // idle: RUN and STOP at once. A frame prepared in the cycle of the STOP
+  // runs whole, so the fires are left to the frame checks.
+  fires_before = u_laser.fires;
+  u_laser.seed_lfsr(cfg_now.seed);
+  u_laser.restart();
+  b2b_begin();
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  b2b_end("RUN then STOP", 3);
+  status_check("right after RUN and STOP", s0, 0, -1);
+  stop_and_drain();
+  $display("RUN then STOP: %0d fires", u_laser.fires - fires_before);
+
+  // the new ring is the one written
+  start_run();
+  run_frames(1);
+  stop_and_drain();
+  final_checks(frames_checked);
+endtask
+
+// ============================================================================
+// Ring writes around the end of a frame
+// ============================================================================
+// Each attempt is one back-to-back sequence: STATUS, the ring write, the ring
+// registers and STATUS again. While RUNNING is set every write is refused.
+// After STOP the block can only turn idle, so a STATUS read before the write
+// that shows RUNNING and BUSY low means the write must be taken, and one
+// after it that shows BUSY means the block was busy throughout and the
+// write must be refused. Between the two either outcome is legal.
+int rw_running = 0;
+int rw_busy = 0;
+int rw_edge = 0;
+int rw_edge_taken = 0;
+int rw_idle = 0;
+
+task automatic ring_attempt(input logic [11:0] addr, input logic [31:0] value, output bit taken);
+  logic [31:0] s0, s1, base, size, head, tail;
+  bit err, idle0, idle1;
+  b2b_begin();
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  u_apb.write(addr, value, 4'hF, err);
+  u_apb.rd(MDT_ADDR_RING_BASE, base);
+  u_apb.rd(MDT_ADDR_RING_SIZE, size);
+  u_apb.rd(MDT_ADDR_RING_HEAD, head);
+  u_apb.rd(MDT_ADDR_RING_TAIL, tail);
+  u_apb.rd(MDT_ADDR_STATUS, s1);
+  b2b_end("ring write attempt", 7);
+  status_check("before a ring write", s0, -1, -1);
+  status_check("after a ring write", s1, -1, -1);
+  idle0 = (s0 & STATUS_RUN_BUSY) == 0;
+  idle1 = (s1 & STATUS_RUN_BUSY) == 0;
+  taken = !err;
+  if (idle0 && !taken)
+    dv_fail($sformatf("ring write %03h refused after STATUS %08h, then STATUS %08h", addr, s0, s1));
+  if (!idle1 && taken)
+    dv_fail($sformatf("ring write %03h taken after STATUS %08h, then STATUS %08h", addr, s0, s1));
+  if (taken) begin
+    if (head != 0 || tail != 0)
+      dv_fail($sformatf("RING_HEAD %0d RING_TAIL %0d right after an accepted ring write", head,
+                        tail));
+    if ((addr == MDT_ADDR_RING_BASE && base != value) ||
+        (addr == MDT_ADDR_RING_SIZE && size != value) ||
+        (addr == MDT_ADDR_RING_BASE && int'(size) != ring_size_q) ||
+        (addr == MDT_ADDR_RING_SIZE && base != ring_base_q))
+      dv_fail($sformatf(
+              "RING_BASE %08h RING_SIZE %0d right after an accepted write of %08h to %03h",
+              base,
+              size,
+              value,
+              addr
+              ));
+  end else begin
+    ring_kept("refused ring write", base, size, head, tail);
+  end
+  if (s0[MDT_STATUS_RUNNING] || s1[MDT_STATUS_RUNNING]) rw_running++;
+  else if (!idle1) rw_busy++;
+  else if (!idle0) begin
+    rw_edge++;
+    rw_edge_taken += taken;
+  end else rw_idle++;
+endtask
+
+// Attempts while running until a frame record has been answered, and some
+// more while the writer still holds records
+task automatic ring_attempts_running(input logic [11:0] addr, input logic [31:0] value);
+  logic [31:0] frames0, frames;
+  bit taken;
+  int count;
+  fw_poll();
+  u_apb.rd(MDT_ADDR_STAT_FRAMES, frames0);
+  count = 0;
+  do begin
+    ring_attempt(addr, value, taken);
+    u_apb.rd(MDT_ADDR_STAT_FRAMES, frames);
+    count++;
+    if (count > 5000) dv_fail("no frame ended during 5,000 ring write attempts");
+  end while (frames == frames0);
+  repeat (40) ring_attempt(addr, value, taken);
+  fw_poll();
+endtask
+
+// STOP in acquisition, then attempts until one is taken
+task automatic ring_attempts_stop(input logic [11:0] addr, input logic [31:0] value);
+  logic [31:0] s0;
+  bit taken;
+  int count, bursts;
+  while (!laser_fire) @(negedge clk);
+  b2b_begin();
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  u_apb.rd(MDT_ADDR_STATUS, s0);
+  b2b_end("STOP before ring writes", 2);
+  status_check("right after STOP while acquiring", s0, 0, 1);
+  count = 0;
+  do begin
+    ring_attempt(addr, value, taken);
+    count++;
+    if (count > 5000) dv_fail("no ring write taken in 5,000 attempts after STOP");
+  end while (!taken);
+  bursts = u_mem.bursts;
+  ring_drain_memory();
+  if (addr == MDT_ADDR_RING_BASE) ring_follow(value, ring_size_q);
+  else ring_follow(ring_base_q, int'(value));
+  fw_poll();
+
+  // nothing is written once the block took the ring write
+  repeat (2000) @(negedge clk);
+  if (u_mem.bursts != bursts)
+    dv_fail($sformatf("%0d bursts after an accepted ring write", u_mem.bursts - bursts));
+  $display("ring write to %03h taken after %0d attempts", addr, count);
+endtask
+
+task automatic case_ring_write_frame_end();
+  mdt_cfg_t cfg;
+  cfg        = pulse_cfg(MDT_SIZE_512, 0);
+  cfg.shots  = 8;
+  cfg.period = 400;
+  configure(cfg);
+  ring_default(1024);
+  photons_default(cfg, 3.0, 10.0);
+  u_tdc.range_lsb = 30000;
+
+  start_run();
+  run_frames(1);
+  ring_attempts_running(MDT_ADDR_RING_BASE, RING_BASE_ALT);
+  ring_attempts_stop(MDT_ADDR_RING_BASE, RING_BASE_ALT);
+
+  start_run();
+  run_frames(1);
+  ring_attempts_running(MDT_ADDR_RING_SIZE, 512);
+  ring_attempts_stop(MDT_ADDR_RING_SIZE, 512);
+
+  start_run();
+  run_frames(1);
+  stop_and_drain();
+  final_checks(frames_checked);
+  $display(
+      "ring writes: %0d while running, %0d busy after STOP, %0d across the busy edge (%0d taken), %0d idle",
+      rw_running, rw_busy, rw_edge, rw_edge_taken, rw_idle);
+  if (rw_running == 0 || rw_busy == 0 || rw_idle + rw_edge_taken != 2)
+    dv_fail("ring write attempts did not cover running, busy and idle");
+endtask

@@ -44,7 +44,7 @@ TOP_CASES := pulse_multi_2048 pulse_multi_512 pulse_first_2048 pulse_first_512 \
              coded_mixed_2048 coded_switch_512 \
              coded_first_used_512 tpl_busy_1024 coded_stop_2048 pulse_first_2048_floor_off regs_limits \
              long_random regs_map reset_alone reset_traffic reset_first_cycle tdc_overflow \
-             tdc_distinct_rate
+             tdc_distinct_rate regs_back_to_back ring_write_frame_end
 TESTS += $(addprefix top.,$(TOP_CASES))
 
 # Latency on every frame of the cases with a memory that does not stall
