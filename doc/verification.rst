@@ -28,6 +28,8 @@ mdt_laser_bfm          laser driver model, fire checks, starts each shot in the
 mdt_tdc_contract_chk   checks of the TDC contract on the driven ports
 mdt_apb_bfm            APB4 requester with PSTRB and PSLVERR, PREADY checks
 mdt_apb_chk            APB4 protocol assertions, bound to the ports of mdt_top
+mdt_top_chk            assertions between units of mdt_top on the ports of
+                       their instances, bound to mdt_top
 mdt_axi_mem            AXI4 write slave memory with stalls, delayed and error
                        responses, protocol checks and ring slot bookkeeping
 mdt_ring_reader.svh    firmware-style record extraction through RING_HEAD and
@@ -131,6 +133,18 @@ access phase. It fails on PREADY high in reset, on a
 wait state later than three edges after reset release (the Interface
 Specification allows one), on a PREADY time-out, and on unknown PSLVERR or
 PRDATA.
+
+By default a call is answered on the falling edge after its access phase,
+so the next call of the same process leaves at least one idle cycle. In
+back-to-back mode (``back_to_back`` set) the model answers on the rising
+edge that ends the access phase, so a call made by the caller in that time
+step has its setup phase in the next cycle. The model marks the ticket of
+every transfer whose setup phase follows an access phase with no idle cycle
+and counts them (``joined``). A case that runs a sequence in this mode
+requires every ticket after the first to be marked and as many tickets
+issued as the sequence has transfers, so a sequence that was cut by an idle
+cycle or by another process's transfer fails. ``dvself.apb`` compares the
+count with the joins seen on the wires in both modes.
 
 2.3 AXI4 memory and ring reader
 -------------------------------
@@ -309,7 +323,9 @@ tdc_directed  bin 0, last bin, one LSB outside each gate edge, a burst of 4 on p
 tdc_negative  the checkers catch an event outside its latency window, a        pass
               missing last-of-shot and a fire below the period
 apb           writes, reads, byte strobes, PSTRB 0, PSLVERR; wait state and    pass
-              PREADY in reset caught; a read in the first cycle after reset
+              PREADY in reset caught; a read in the first cycle after reset;
+              an idle cycle between calls by default and none in
+              back-to-back mode, counted on the wires and by the model
 axi_mem       bursts with stalls, delayed and two SLVERR responses, memory     pass
               contents; 4 KB crossing, WLAST, ring bounds and overwrite caught
 ring          records read back through head and tail in a ring of 8; a head   pass
@@ -687,7 +703,67 @@ tdc_distinct_rate          PULSE, MULTI_EVENT, CFG_TDC_LAT 184, DITHER
                            with the first 16 of each shot accepted and at
                            least as many lost as shots in the last frame,
                            and TDC_DROP and irq must be raised.
+regs_back_to_back          Reads right after writes, each sequence back to
+                           back (section 2.2). After a reset, STATUS, RUN,
+                           STATUS, STOP and STATUS in the sweep: SWEEP
+                           high and RUNNING low, then no fire and RUNNING
+                           low after the sweep. Then PULSE frames at 512
+                           bins. Idle: RING_BASE, then RING_HEAD,
+                           RING_TAIL, STATUS and the ring registers. The
+                           write is taken, both pointers (nonzero before)
+                           read 0, the block is idle and RING_BASE reads
+                           the new value. RUN, then STATUS and RING_SIZE:
+                           RUNNING high, PSLVERR, the ring registers and
+                           pointers kept. In acquisition, RUN and later
+                           STOP, each followed by STATUS, a ring write, the
+                           ring registers and STATUS: RUNNING high after
+                           RUN and low after STOP, BUSY high, PSLVERR,
+                           RING_TAIL as firmware last wrote it and RING_HEAD
+                           at most three frames of records ahead of it.
+                           Idle: STOP, then STATUS and RING_SIZE, taken as
+                           above. RUN and STOP at once, then STATUS:
+                           RUNNING low. A frame on the new ring at the end.
+ring_write_frame_end       Ring writes around the end of a frame. An
+                           attempt is one back-to-back sequence of a STATUS
+                           read, the write, reads of RING_BASE, RING_SIZE,
+                           RING_HEAD and RING_TAIL, and a STATUS read.
+                           While running, attempts follow each other until
+                           a frame record has been answered, and 40 more:
+                           every write is refused. Then STOP in
+                           acquisition and attempts until one is taken.
+                           After STOP the block only turns idle, so a write
+                           after a STATUS read with RUNNING and BUSY low
+                           must be taken, and one before a STATUS read
+                           with RUNNING or BUSY high must be refused.
+                           Between the two either outcome is legal. A taken
+                           write reads back with both pointers 0 and no
+                           burst may follow it in 2,000 cycles. A refused
+                           one leaves the registers and RING_TAIL as they
+                           were. RING_BASE first, then RING_SIZE. The
+                           records left unread at the taken write are read
+                           from memory, and a frame on the new ring ends
+                           the case. It fails unless it saw writes while
+                           running, while busy after STOP and one taken in
+                           each part.
 ========================== =================================================
+
+In both cases every STATUS read must have defined buffer states and BUSY
+high whenever a buffer is not FREE, and every record is compared
+bit-exactly with the model.
+
+The checker ``mdt_top_chk`` is bound into ``mdt_top`` in every top-level
+case and is connected to ports of the unit instances. The register block
+takes the writer's part of BUSY from the cycle before the access phase
+(Interface Specification, section 10.2), so a ring write in the writer's
+first busy cycle is taken. This is safe only while ``sch_busy`` is high in
+that cycle. The assertion ``a_wr_busy_under_sch`` therefore requires that
+``wr_busy`` of ``mdt_wr`` rises only in a cycle in which ``sch_busy`` of
+``mdt_sch`` is high, and ``a_ring_write_idle`` requires both flags low in
+the access cycle of every accepted ring write (``reg_ring_cfg_wr`` follows
+it). The checker's cover points ``c_wr_busy_rise`` and
+``c_ring_write_after_busy`` (an accepted ring write within 32 cycles of
+both flags falling) are checker points of the coverage report and are not
+gated.
 
 Every case checks the control outputs (laser_fire, m_axi_awvalid,
 m_axi_wvalid, m_axi_bready, pready, pslverr, irq) on every edge in reset
@@ -908,6 +984,45 @@ same with every seed, because the stimulus does not depend on the seed, and
 they equal those of sections 6.1 and known issue K8. No assertion fired and
 no record differed from the model in any of the 440 runs.
 
+regs_back_to_back, ring_write_frame_end and ``mdt_top_chk`` were added
+after that run. The following table gives the results of the two cases with
+seeds 1 and 2 (``make run-top.<case> SEEDS="1 2"``) on commit 613000c, one
+case at a time on a shared machine. Both seeds printed the same figures.
+Wall and CPU are those of seed 1.
+
+==================== ======== ====== ====== ====================================
+Case                 Result   Wall   CPU    Note
+==================== ======== ====== ====== ====================================
+regs_back_to_back    pass     130 s  74 s   13 frames and 403 records
+                                            bit-exact, one frame prepared
+                                            between RUN and STOP at once
+ring_write_frame_end pass     67 s   62 s   11 frames and 341 records
+                                            bit-exact, 670 ring writes refused
+                                            while running, 1,181 busy after
+                                            STOP, 2 across the busy edge (both
+                                            refused), 2 taken after STATUS
+                                            showed the block idle
+==================== ======== ====== ====== ====================================
+
+On the same bench stop, dark_last_512, coded_short, coded_mask_512_multi,
+regs_limits and reset_first_cycle passed with seeds 1 and 2, and
+long_random (78 frames and 2,054 records bit-exact), ring_full and
+axi_error with seed 1 (``scripts/run_tests.sh``, which ``make
+run-top.<case>`` calls), so ``a_wr_busy_under_sch`` and
+``a_ring_write_idle`` held in those runs as well. ``dvself.apb`` passed
+with seeds 1 and 2. No other case was run with the new checker and the new
+APB model, and the coverage build (``make coverage``) was not run, so the
+two cover points of ``mdt_top_chk`` have no measured result yet.
+
+The following checks were each shown to fail once, in a scratch copy of
+the bench that was not committed, with seed 1: a gap in a sequence and one
+transfer more expected (both caught by the ticket check), RUNNING 0
+expected right after RUN, RING_HEAD nonzero expected after an accepted
+RING_BASE, RING_TAIL changed expected after a refused write, a refusal
+expected after STATUS showed the block idle, and ``a_wr_busy_under_sch``
+with ``sch_busy`` inverted. Each run ended with ``TEST FAILED`` on the
+altered check. The other checks of the two cases were not altered.
+
 6.2 Random initial state
 ------------------------
 
@@ -1015,6 +1130,9 @@ reset inside an APB access phase, bursts outstanding    reset_traffic        yes
 access, TDC event and stale response on edges 1 to 3    reset_first_cycle    yes
 sweep length and quiet ports in the sweep               reset_alone          yes
 every PSLVERR case of the register map                  regs_map             yes
+reads right after ring writes, RUN and STOP, idle and   regs_back_to_back    yes
+running
+ring writes back to back across the end of a frame      ring_write_frame_end yes
 every RW setting written during RUN, seen at a boundary regs_map             yes
 64 frames of random settings under CFG_LOCK             long_random          yes
 settings change inside a frame, CFG_LOCK                mode_switch          yes
@@ -1458,6 +1576,13 @@ against the specification.
    more than that reading allows. Proposed: state the number of events of a
    back-to-back run on distinct words that is kept, or that it depends on
    the start of the drain.
+8. Section 6.3 of the Interface Specification does not say that after STOP
+   STATUS.BUSY, once low, stays low until the next RUN. It follows from the
+   frames and records that BUSY covers, and ring_write_frame_end relies on
+   it to judge a ring write from the STATUS reads around it. A read right
+   after an accepted RUN shows RUNNING with BUSY low (STATUS 0x00000001),
+   because the section gives no time for the first preparation. Proposed:
+   state both.
 
 10 Running
 ==========
@@ -1497,7 +1622,7 @@ lmodel     10    lane model (Lane Model Notes, section 2)
 lvm        6     ``mdt_lane`` against the lane model (Lane Model
                  Notes, section 3)
 dvself     11    models without the design (section 5)
-top        55    ``mdt_top`` (section 6)
+top        57    ``mdt_top`` (section 6)
 ========== ===== ==================================================
 
 The following table gives the usual commands.
