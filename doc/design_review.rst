@@ -194,7 +194,7 @@ CR-7  Global routing of ``mdt_wr`` overflowed in    layout       Test inputs (an
 CR-8  A write with PSTRB = 0 to RING_BASE or        spec         A write with no byte strobe is no write, on ``reg.strb_zero``
       RING_SIZE cleared RING_TAIL and RING_HEAD     mismatch     every writable register
       while idle and got PSLVERR while running
-CR-9  A RING_HEAD read right after an accepted ring spec         RING_HEAD reads 0 in the cycle of the clear ``reg.back_to_back``
+CR-9  A RING_HEAD read right after an accepted ring spec         RING_HEAD reads 0 in the cycle of the clear ``reg.back_to_back``, ``top.regs_back_to_back``
       write returned the old head, and              mismatch     pulse, and RUNNING shows the state after
       STATUS.RUNNING lagged an accepted RUN or STOP              the next edge
       by one transfer

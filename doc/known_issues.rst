@@ -156,11 +156,15 @@ that are not failures of a stated target.
 - The ring check of RING_BASE and RING_SIZE takes ``wr_busy`` from the
   cycle before the access phase, so a write whose access cycle is the
   writer's first busy cycle is taken (Interface Specification, section
-  10.2). In ``mdt_top`` the writer turns busy only on a record or frame
-  header of a frame for which ``sch_busy`` is already high, because a
-  buffer stays PROC until its last record has been counted. This was read
-  in the RTL of ``mdt_sch`` and ``mdt_wr``; no proof or top-level case
-  checks it.
+  10.2). This is safe in ``mdt_top`` only while the writer turns busy in a
+  cycle in which ``sch_busy`` is high. The assertion
+  ``a_wr_busy_under_sch`` of the bound checker ``mdt_top_chk`` checks this
+  in every top-level case, and ``top.ring_write_frame_end`` writes the ring
+  registers back to back around frame ends, but no proof covers it, so it
+  holds for the simulated stimulus only. The case judges a write from the
+  STATUS reads before and after it, so a write made while the block turns
+  idle may go either way and is counted, not judged (two such writes in
+  each of the runs with seeds 1 and 2, all refused).
 - A channel summary that reaches ``mdt_pk`` only after its channel has
   released its threshold bank leaves the bank marked ready. Every later
   channel on that bank reads another channel's thresholds and channel
@@ -177,10 +181,6 @@ that are not failures of a stated target.
   of its port, and ``mdt_sch`` issues no job shorter than 256 samples.
   Only the simulation checks ``a_start_idle`` and ``a_bounded`` of the
   transform checker guard it.
-- The top-level APB driver leaves at least one idle cycle between
-  transfers, so a read right after a RING_BASE, RING_SIZE, RUN or STOP
-  write is checked by the register bench (``reg.back_to_back``) and not at
-  the top level.
 - The equivalence proof of the waived mutant M16 compares the unit with
   its mutated copy from the 17th cycle after reset. Before that cycle the
   stages without a reset hold random values, and the waiver rests on the
