@@ -31,6 +31,14 @@ VL_BUILD_FLAGS := --main --exe --timing --assert -j $(JOBS) --output-groups 0 \
 VL_OPT         := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_RUN_FLAGS   := +verilator+rand+reset+2
 
+# Compiler cache, kept in the build folder so that an empty HOME works
+# (VL_OBJCACHE= builds without it). Paths in the tree are hashed relative
+# to the object folder, so that a mutant's copy of the tree hits the
+# objects of the original wherever its C++ is unchanged.
+VL_OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+
 # Recipes that run a make or a script with + only print under make -n
 DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))
 
@@ -54,7 +62,7 @@ cd $(1)/obj && \
     if [ -n "$(3)" ] && grep -q '^VlCoroutine' $$class.cpp; then slow="$$slow $$class"; else fast="$$fast $$class"; fi; \
   done; \
   $(MAKE) --no-print-directory $(MAKE_JOBS) -f $(2).mk $(VL_OPT) \
-    VM_CLASSES_FAST="$$fast" VM_CLASSES_SLOW="$$slow"
+    OBJCACHE="$(VL_OBJCACHE)" VM_CLASSES_FAST="$$fast" VM_CLASSES_SLOW="$$slow"
 endef
 
 BENCHES :=

@@ -52,6 +52,15 @@ for tool in verilator slang yosys python3; do
   record "tool $tool" $?
 done
 
+# One compiler cache for every Verilated build of the run, its counts
+# cleared. Without ccache every build compiles all of its C++.
+export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
+if command -v ccache > /dev/null 2>&1; then
+  ccache --zero-stats > /dev/null 2>&1
+else
+  echo "no ccache: every Verilated build compiles all of its C++"
+fi
+
 # ----------------------------------------------------------------------------
 # Start every step
 # ----------------------------------------------------------------------------
@@ -165,6 +174,14 @@ else
   pass=$((pass + mk))
   fail=$((fail + ms))
   [ "$rc" -ne 0 ] && [ "$ms" -eq 0 ] && record "make mutants (exit status)" 1
+fi
+
+# Compiler cache use
+if command -v ccache > /dev/null 2>&1; then
+  ccache --print-stats 2> /dev/null | awk -F'\t' '
+    $1 == "direct_cache_hit" || $1 == "preprocessed_cache_hit" { hits += $2 }
+    $1 == "cache_miss" { misses = $2 }
+    END { printf "compiler cache: %d hits, %d misses\n", hits, misses }'
 fi
 
 # Wall time of each step
