@@ -115,7 +115,7 @@ PY
 # Baseline: the unit's bench built and run on an unmutated copy
 # ----------------------------------------------------------------------------
 # The folder gets "verdict" (PASS or FAIL with its reason) and "passed",
-# the cases that passed.
+# the cases that passed, and "bench.done" once the bench build has ended.
 run_base() {
   local unit=$1 build=$2
   local work="$build/mutants/base-$unit" begin=$SECONDS built
@@ -125,10 +125,12 @@ run_base() {
   if ! make -C "$work" --no-print-directory BUILD=build "bench-$unit" > "$work/build.out" 2>&1; then
     echo "FAIL bench-$unit does not build on the unmutated copy" > "$work/verdict"
     : > "$work/passed"
+    : > "$work/bench.done"
     echo "BASELINE $unit FAIL bench-$unit does not build ($((SECONDS - begin)) s)"
     return
   fi
   built=$SECONDS
+  : > "$work/bench.done"
   make -C "$work" --no-print-directory BUILD=build "test-$unit" > "$work/run.out" 2>&1
   local rc=$? failed
   awk '$1 == "PASS" { print $2 }' "$work/run.out" > "$work/passed"
@@ -148,6 +150,11 @@ run_base() {
 # The folder gets "outcome": error with a reason, survived, time-out,
 # failed with the first failing case, or nocase (the target failed and
 # named no case). A mutant whose baseline has already failed is not run.
+# A mutant first waits for its unit's baseline bench (at most base_wait
+# seconds), so that its build takes every object whose C++ the fault leaves
+# unchanged from the compiler cache. The wait changes no result.
+base_wait=3600
+
 run_one() {
   local row=$1 build=$2
   IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
@@ -155,6 +162,10 @@ run_one() {
   local begin=$SECONDS built
   rm -rf "$work"
   mkdir -p "$work"
+  while [ ! -e "$base/bench.done" ] && [ $((SECONDS - begin)) -lt $base_wait ]; do
+    sleep 5
+  done
+  begin=$SECONDS
   case $(cat "$base/verdict" 2> /dev/null) in
     FAIL*)
       echo "error baseline: $(cat "$base/verdict")" > "$work/outcome"
@@ -375,10 +386,16 @@ judge() {
 
 run() {
   local build=$1 jobs=${MUTANT_JOBS:-$(nproc)}
-  mkdir -p "$build/mutants"
   [ -f "$table" ] || { echo "no mutant table"; echo "mutants: 0 killed, 1 survived"; exit 1; }
   export -f copy_tree patch_row run_base run_one equiv_one run_row
-  export equiv_warm_up equiv_depth
+  export equiv_warm_up equiv_depth base_wait
+
+  # Folders of an earlier run are removed, so that no outcome or baseline
+  # of it is read. Every copy builds with the compiler cache of the build
+  # folder.
+  rm -rf "$build/mutants"
+  mkdir -p "$build/mutants"
+  export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
 
   # Retired rows are listed, not run; waived rows get their proof
   local retired=0 row unit status
@@ -403,12 +420,12 @@ run() {
   awk -F'\t' -v units=" $slow_units " 'index(units, " " $2 " ") == 0' \
     "$build/mutants/selected.tsv" >> "$build/mutants/ordered.tsv"
 
-  # One queue: the proofs, then per unit its baseline ahead of its mutants.
-  # Rows are judged after the queue, so a mutant need not wait for its
-  # baseline.
+  # One queue: the proofs, the baselines, then the mutants. Rows are judged
+  # after the queue.
   {
     cat "$build/mutants/waived.tsv"
-    awk -F'\t' '!seen[$2]++ { print "BASE\t" $2 } { print }' "$build/mutants/ordered.tsv"
+    awk -F'\t' '!seen[$2]++ { print "BASE\t" $2 }' "$build/mutants/ordered.tsv"
+    cat "$build/mutants/ordered.tsv"
   } | while IFS= read -r row; do
     printf '%s\0' "$row"
   done | xargs -0 -P "$jobs" -I{} bash -c 'run_row "$1" "$2"' _ {} "$build" |
