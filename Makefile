@@ -170,7 +170,32 @@ run-%:
 case-%: bench-$$(call bench_of,$$*)
 	@scripts/run_tests.sh --no-tally $(BUILD) "$(KNOWN_FAILURES)" $* || true
 
-SLOW_CASES = top.long_random $(filter-out top.long_random,$(filter top.%,$(TESTS))) \
+# Top-level cases by their time with seeds 1 and 2 in the instrumented run
+# of make check, longest first, so that no long case starts at the end.
+# A case missing here runs after them.
+TOP_BY_TIME = top.long_random top.regs_map top.coded_mixed_2048 \
+              top.pulse_first_512 top.mode_switch top.pulse_first_2048 \
+              top.coded_stop_2048 top.pulse_first_2048_floor_off \
+              top.pulse_multi_512 top.pileup top.pulse_multi_2048 \
+              top.saturate_coded top.coded_512 top.coded_2048 \
+              top.coded_zs_512_multi top.dark_last_2048 \
+              top.coded_zs_256_multi top.coded_auto_512_first \
+              top.coded_auto_256_multi top.tdc_distinct_rate \
+              top.coded_zs_512_first top.reset_mid top.coded_zs_256_first \
+              top.coded_zs_2048_first top.coded_zs_2048_multi \
+              top.foreign_late_2048 top.coded_auto_2048_first \
+              top.coded_auto_1024_graded top.coded_zs_1024_multi \
+              top.coded_zs_1024_first top.coded_mask_2048_multi \
+              top.coded_switch_512 top.coded_auto_1024_multi \
+              top.tpl_busy_1024 top.rate_burst top.foreign_late_512 \
+              top.coded_mask_1024_first top.ring_full top.dark_tail_512 \
+              top.coded_first_used_512 top.coded_short top.dark_last_512 \
+              top.coded_mask_512_multi top.tdc_overflow \
+              top.coded_mask_256_first top.corners_first top.reset_traffic \
+              top.corners_multi top.stop top.axi_error top.no_template \
+              top.reset_first_cycle top.reset_alone top.shot_timeout \
+              top.regs_limits
+SLOW_CASES = $(TOP_BY_TIME) $(filter-out $(TOP_BY_TIME),$(filter top.%,$(TESTS))) \
              pk.random_sep pil.sweep pk.float dvself.float_model
 CASE_ORDER = $(filter $(TESTS),$(SLOW_CASES)) $(filter-out $(SLOW_CASES),$(TESTS))
 
