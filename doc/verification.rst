@@ -1267,9 +1267,14 @@ and runs its cases until one fails. Only the units of
 
 Each unit with a row to run also gets a baseline. Its bench is built on an
 unmutated copy and every case of its test target runs once, with the same
-seed as the mutant runs. The baseline and the mutants share one job queue,
-and every row is judged after the queue. The following table gives the
-result of a row.
+seed as the mutant runs. The proofs, the baselines and the mutants share
+one job queue in this order, and every row is judged after the queue.
+Before its build a mutant waits until its unit's baseline bench has been
+built, for at most an hour. Its copy is still verilated from its own
+mutated source, and its compile takes every object whose C++ the fault
+leaves unchanged from the compiler cache (section 10). Neither the wait
+nor the cache changes a result. The following table gives the result of a
+row.
 
 ============ ===========================================================
 Result       Condition
@@ -1414,6 +1419,32 @@ time, and M17 and the proof of M16 about 10 %. Running only the killing
 cases in the baselines would save at most their 135 s of cases, so every
 case runs.
 
+That run compiled every mutant's bench from scratch. The compiler cache was
+then measured with ``make mutants`` on one unit, in copies of the tree
+whose ``dv/mutants/enabled_units.txt`` held that unit alone, on a machine
+shared with layout runs (load average about 30 on 8 cores). hst ran with
+``MUTANT_JOBS=2 make -j 2 JOBS=2``, first without the cache and then with
+it. pk ran with ``MUTANT_JOBS=1 make -j 1 JOBS=1``, both versions side by
+side. The following table gives the wall time, the CPU time of the whole
+run and the build time of each mutant, without the cache and with it. Each
+run gave the same kills as in the table above. The baseline builds start
+with an empty cache and took about as long as before (hst 104 and 80 s, pk
+238 and 262 s).
+
+====== ============== ============ =======================
+Unit   Wall (s)       CPU (s)      Mutant build (s)
+====== ============== ============ =======================
+hst    270 and 136    283 and 125  124 to 141 and 21 to 32
+pk     1,054 and 558  601 and 252  149 to 257 and 23 to 37
+====== ============== ============ =======================
+
+A mutant of sdf compiles one file more than its fault needs, the class of
+the testbench, because its C++ holds the path of the transforms model in
+the copy. With ``make bench-sdf`` and ``make bench-reg`` in two copies of
+the tree and one cache, the second copy compiled 1 of the 30 files of the
+sdf bench and none of the 28 files of the reg bench, whose compiler flags
+hold a path in the copy.
+
 9 Open Points
 =============
 
@@ -1511,6 +1542,25 @@ make test-top                       every top-level case
 make run-top.<case>                 one top-level case
 make top-latency                    latency cases, largest latency per case
 =================================== ===========================================
+
+``make test`` starts every case as soon as its bench is built, and the
+cases of the unit benches run while the top-level bench is built. The
+top-level cases are queued first, in decreasing order of their time with
+seeds 1 and 2 in the instrumented run of ``.ci/run`` on commit 1205d3a
+(``TOP_BY_TIME`` in the Makefile), so that no long case starts last. A
+top-level case that is not in that list is queued after the listed ones.
+The order changes no result.
+
+Every bench is compiled through ccache when it is installed, and
+``.ci/run`` installs it. The cache is the folder ``ccache`` in the build
+folder (``CCACHE_DIR``), and ``VL_OBJCACHE=`` builds without it. ccache
+hashes the C++ file, every header it includes, the precompiled header,
+the compiler and its flags, and an object is taken from the cache only
+when all of them match. Paths inside the tree are hashed relative to the
+object folder, which lets the copies of ``make mutants`` share the cache.
+``make check`` uses one cache for the instrumented benches and the
+mutants, clears its counts at the start and prints its hits and misses at
+the end.
 
 A case passes when its binary exits with 0, prints ``TEST PASSED`` and never
 ``TEST FAILED``. Every case has a cycle watchdog. The seeds of the photon

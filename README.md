@@ -57,7 +57,8 @@ and the known issues.
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 Icarus Verilog for `make gls` and, for the flow targets, the OpenROAD flow
 with OpenSTA and the IHP SG13G2 platform. NumPy
-and SciPy are used by the float models.
+and SciPy are used by the float models. Where ccache is installed, the
+Verilator builds compile through it.
 
 Test command: `make check`, which runs `make lint`, `make elab`, the three
 proofs of `make formal`, the self-check of the bit-exact transforms model,
@@ -66,10 +67,13 @@ verdicts, `make ram-check`,
 every test case with two seeds of the random initial state and with line and
 cover-point coverage, `make coverage-report` and `make mutants`, and ends
 with a line `N passed, N failed`. `.ci/run` installs the Python packages and
-calls it.
+ccache and calls it.
 `make check` runs the instrumented tests and the mutants side by side, each
 with one job per core as `nproc` reports, next to lint, elaboration and the
-proofs. On an otherwise idle 8-core machine, `.ci/run` on a fresh clone of
+proofs. The top-level cases are queued longest first. Every Verilated
+bench is compiled through ccache with its cache in the build folder, so
+a mutant compiles little more than the C++ that its fault changes. On an
+otherwise idle 8-core machine, `.ci/run` on a fresh clone of
 commit 331ad69 took 26 minutes (1,550 s) and ended with 265 passed, 0
 failed; the aim is half an hour. The last run, on a fresh clone of commit
 1205d3a, shared the machine with a whole-design synthesis and eight layout
@@ -85,7 +89,7 @@ change documents only.
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level case; `make test-<bench>` runs one bench; `SEEDS="1 2"` runs each case with several seeds |
 | `make coverage` | every case built with Verilator line and user coverage, merged and reported per unit, the listed known failures included (they run to their end before they fail); the report names the cases merged and fails below 90 % of lines or branches, on a cover point not hit, or when a case that was run left no coverage file |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt`, each applied to a copy, after one run of each unit's cases on an unmutated copy; a kill needs a case that passed there |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt`, each applied to a copy, after one run of each unit's cases on an unmutated copy; a kill needs a case that passed there; each copy is verilated from its own source, and its compile takes the objects that its fault leaves unchanged from the compiler cache |
 | `make formal` | SymbiYosys proofs of the increment merge, of buffer ownership and template reads, and of the pile-up saturation invariants (`make formal-hst`, `make formal-sch`, `make formal-pil`) |
 | `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
 | `make top-latency` | latency of every frame of the latency cases |
