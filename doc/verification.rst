@@ -1438,6 +1438,10 @@ hst    270 and 136    283 and 125  124 to 141 and 21 to 32
 pk     1,054 and 558  601 and 252  149 to 257 and 23 to 37
 ====== ============== ============ =======================
 
+pil was run with the cache only, with ``MUTANT_JOBS=2 make -j 2 JOBS=2``.
+Its baseline bench built in 439 s beside the proof of M16, and its three
+mutants built in 29 to 30 s, each killed by pil.sweep.
+
 A mutant of sdf compiles one file more than its fault needs, the class of
 the testbench, because its C++ holds the path of the transforms model in
 the copy. With ``make bench-sdf`` and ``make bench-reg`` in two copies of
