@@ -31,6 +31,14 @@ VL_BUILD_FLAGS := --main --exe --timing --assert -j $(JOBS) --output-groups 0 \
 VL_OPT         := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_RUN_FLAGS   := +verilator+rand+reset+2
 
+# Compiler cache, kept in the build folder so that an empty HOME works
+# (VL_OBJCACHE= builds without it). Paths in the tree are hashed relative
+# to the object folder, so that a mutant's copy of the tree hits the
+# objects of the original wherever its C++ is unchanged.
+VL_OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+
 # Recipes that run a make or a script with + only print under make -n
 DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))
 
@@ -54,7 +62,7 @@ cd $(1)/obj && \
     if [ -n "$(3)" ] && grep -q '^VlCoroutine' $$class.cpp; then slow="$$slow $$class"; else fast="$$fast $$class"; fi; \
   done; \
   $(MAKE) --no-print-directory $(MAKE_JOBS) -f $(2).mk $(VL_OPT) \
-    VM_CLASSES_FAST="$$fast" VM_CLASSES_SLOW="$$slow"
+    OBJCACHE="$(VL_OBJCACHE)" VM_CLASSES_FAST="$$fast" VM_CLASSES_SLOW="$$slow"
 endef
 
 BENCHES :=
@@ -80,9 +88,10 @@ help:
 	@echo "make test-<bench> | bench-<bench> | run-<bench>.<case>"
 	@echo "make coverage | coverage-report | mutants | sdf-sqnr | top-latency | chain-bound"
 	@echo "make formal | formal-hst | formal-sch | formal-pil"
-	@echo "make synth | synth-report | sta | sta-selftest | mul-study | pnr | pnr-report (outside CI)"
+	@echo "make synth | synth-report | sta | mul-study | pnr | pnr-report (outside CI)"
 	@echo "make gls | gls-netlist | gls-cells | gls-expect | gls-reset | gls-frames (outside CI)"
 	@echo "make ram-check (SRAM wrappers against the PDK macro models, in make check)"
+	@echo "make sta-selftest (timing checks of make sta on small netlists, in make check)"
 	@echo "benches: $(BENCHES)"
 
 list:
@@ -162,7 +171,32 @@ run-%:
 case-%: bench-$$(call bench_of,$$*)
 	@scripts/run_tests.sh --no-tally $(BUILD) "$(KNOWN_FAILURES)" $* || true
 
-SLOW_CASES = top.long_random $(filter-out top.long_random,$(filter top.%,$(TESTS))) \
+# Top-level cases by their time with seeds 1 and 2 in the instrumented run
+# of make check, longest first, so that no long case starts at the end.
+# A case missing here runs after them.
+TOP_BY_TIME = top.long_random top.regs_map top.coded_mixed_2048 \
+              top.pulse_first_512 top.mode_switch top.pulse_first_2048 \
+              top.coded_stop_2048 top.pulse_first_2048_floor_off \
+              top.pulse_multi_512 top.pileup top.pulse_multi_2048 \
+              top.saturate_coded top.coded_512 top.coded_2048 \
+              top.coded_zs_512_multi top.dark_last_2048 \
+              top.coded_zs_256_multi top.coded_auto_512_first \
+              top.coded_auto_256_multi top.tdc_distinct_rate \
+              top.coded_zs_512_first top.reset_mid top.coded_zs_256_first \
+              top.coded_zs_2048_first top.coded_zs_2048_multi \
+              top.foreign_late_2048 top.coded_auto_2048_first \
+              top.coded_auto_1024_graded top.coded_zs_1024_multi \
+              top.coded_zs_1024_first top.coded_mask_2048_multi \
+              top.coded_switch_512 top.coded_auto_1024_multi \
+              top.tpl_busy_1024 top.rate_burst top.foreign_late_512 \
+              top.coded_mask_1024_first top.ring_full top.dark_tail_512 \
+              top.coded_first_used_512 top.coded_short top.dark_last_512 \
+              top.coded_mask_512_multi top.tdc_overflow \
+              top.coded_mask_256_first top.corners_first top.reset_traffic \
+              top.corners_multi top.stop top.axi_error top.no_template \
+              top.reset_first_cycle top.reset_alone top.shot_timeout \
+              top.regs_limits
+SLOW_CASES = $(TOP_BY_TIME) $(filter-out $(TOP_BY_TIME),$(filter top.%,$(TESTS))) \
              pk.random_sep pil.sweep pk.float dvself.float_model
 CASE_ORDER = $(filter $(TESTS),$(SLOW_CASES)) $(filter-out $(SLOW_CASES),$(TESTS))
 

@@ -163,8 +163,9 @@ C-4   Back-to-back events of one channel on         spec         The specificati
 
 The following table lists faults of the RTL, the testbench and the
 constraints found after every unit ran at the top level, two of them by the
-first layout runs and CR-8 to CR-19 by a line-by-line reading of the RTL
-and the testbench against the specification. Each is tied to the test or run that shows it.
+first layout runs and CR-8 to CR-19 by a line-by-line reading of the RTL and
+the testbench against the specification. Each is tied to the test or run
+that shows it.
 
 ===== ============================================= ============ =========================================== ==============================================================
 Id    Failing case                                  Severity     Fix                                         Test or run
@@ -181,9 +182,9 @@ CR-3  A lint waiver of UNUSEDSIGNAL for the whole   review       The unread flag
 CR-4  ``mdt_pil`` carried the 40-bit job            area         A 1-bit slot index selects one of two job   ``pil.*``, ``make formal-pil``, the slot assertions of
       information through its 16-cycle side                      entries written at a job's first sample     ``mdt_pil_chk``, ``top.pileup``, ``top.pulse_first_512``
       pipeline (640 flops a lane)
-CR-5  The top-level cases had run with seeds 3 to   coverage     Every top-level case runs with seeds 3 to   ``make test-top SEEDS="3 4 5 6 7 8 9 10"`` (Verification
-      6 of the random initial state only once                    10 once before a release; CI keeps seeds    Plan, section 6.1)
-                                                                 1 and 2
+CR-5  The top-level cases had run with seeds 3 to   coverage     Every top-level case runs with seeds 3 to   ``make test-top SEEDS="3 4 5 6 7 8 9 10"`` on commit fc552d5
+      6 of the random initial state only once                    10 once before a release; CI keeps seeds    (Verification Plan, section 6.1); not yet run on the release
+                                                                 1 and 2                                     RTL (Known Issues, section 2)
 CR-6  The layout of ``mdt_reg`` missed setup on the timing       Unit inputs driven straight from a          ``make pnr`` of ``mdt_reg`` (fourth run, commit cac5787, met), ``make sta`` of the whole top
       path from the busy inputs to ``pslverr``,                  flip-flop of another unit get an input      (Layout document, sections 3 and 6)
       because every unit input had the 5 ns budget               budget of their own class, and the
@@ -194,7 +195,7 @@ CR-7  Global routing of ``mdt_wr`` overflowed in    layout       Test inputs (an
 CR-8  A write with PSTRB = 0 to RING_BASE or        spec         A write with no byte strobe is no write, on ``reg.strb_zero``
       RING_SIZE cleared RING_TAIL and RING_HEAD     mismatch     every writable register
       while idle and got PSLVERR while running
-CR-9  A RING_HEAD read right after an accepted ring spec         RING_HEAD reads 0 in the cycle of the clear ``reg.back_to_back``
+CR-9  A RING_HEAD read right after an accepted ring spec         RING_HEAD reads 0 in the cycle of the clear ``reg.back_to_back``, ``top.regs_back_to_back``
       write returned the old head, and              mismatch     pulse, and RUNNING shows the state after
       STATUS.RUNNING lagged an accepted RUN or STOP              the next edge
       by one transfer

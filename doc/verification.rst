@@ -28,6 +28,8 @@ mdt_laser_bfm          laser driver model, fire checks, starts each shot in the
 mdt_tdc_contract_chk   checks of the TDC contract on the driven ports
 mdt_apb_bfm            APB4 requester with PSTRB and PSLVERR, PREADY checks
 mdt_apb_chk            APB4 protocol assertions, bound to the ports of mdt_top
+mdt_top_chk            assertions between units of mdt_top on the ports of
+                       their instances, bound to mdt_top
 mdt_axi_mem            AXI4 write slave memory with stalls, delayed and error
                        responses, protocol checks and ring slot bookkeeping
 mdt_ring_reader.svh    firmware-style record extraction through RING_HEAD and
@@ -132,6 +134,18 @@ wait state later than three edges after reset release (the Interface
 Specification allows one), on a PREADY time-out, and on unknown PSLVERR or
 PRDATA.
 
+By default a call is answered on the falling edge after its access phase,
+so the next call of the same process leaves at least one idle cycle. In
+back-to-back mode (``back_to_back`` set) the model answers on the rising
+edge that ends the access phase, so a call made by the caller in that time
+step has its setup phase in the next cycle. The model marks the ticket of
+every transfer whose setup phase follows an access phase with no idle cycle
+and counts them (``joined``). A case that runs a sequence in this mode
+requires every ticket after the first to be marked and as many tickets
+issued as the sequence has transfers, so a sequence that was cut by an idle
+cycle or by another process's transfer fails. ``dvself.apb`` compares the
+count with the joins seen on the wires in both modes.
+
 2.3 AXI4 memory and ring reader
 -------------------------------
 
@@ -176,7 +190,7 @@ pile-up correction      Lane Front Arithmetic 2.2, tables rebuilt   complete
                         from their formulas
 summary and background  Lane Front Arithmetic 2.4                   complete
 matched filter          Lane Front Arithmetic 2.5                   complete
-transforms and product  Transforms Arithmetic 3.2 to 3.6, block     complete
+transforms and product  Transforms Arithmetic 3.2 to 3.7, block     complete
                         level (sums then differences per group)
 thresholds, maxima,     Peak Detection Arithmetic 3.2 to 3.9        complete
 separation,
@@ -196,9 +210,10 @@ In NOTPL records the model gives ASAT 0 (Interface Specification, section
 7), and the flag is compared like every other bit of the record.
 
 The model was checked in the self-test bench on directed frames against
-expected values written as constants in the bench, on the datasheet case
-D - h = 1, h = 619, S = 620 (63,783), and for the transforms against a direct float correlation (SQNR
-of 63 to 74 dB at 256 to 2,048 points with a 256-chip template).
+expected values written as constants in the bench, on the datasheet case D -
+h = 1, h = 619, S = 620 (63,783), and for the transforms against a direct
+float correlation (SQNR of 63 to 74 dB at 256 to 2,048 points with a
+256-chip template).
 
 4 Float Model
 =============
@@ -309,7 +324,9 @@ tdc_directed  bin 0, last bin, one LSB outside each gate edge, a burst of 4 on p
 tdc_negative  the checkers catch an event outside its latency window, a        pass
               missing last-of-shot and a fire below the period
 apb           writes, reads, byte strobes, PSTRB 0, PSLVERR; wait state and    pass
-              PREADY in reset caught; a read in the first cycle after reset
+              PREADY in reset caught; a read in the first cycle after reset;
+              an idle cycle between calls by default and none in
+              back-to-back mode, counted on the wires and by the model
 axi_mem       bursts with stalls, delayed and two SLVERR responses, memory     pass
               contents; 4 KB crossing, WLAST, ring bounds and overwrite caught
 ring          records read back through head and tail in a ring of 8; a head   pass
@@ -472,14 +489,14 @@ detection floor and the template buffer. Unless noted they run CODED frames
 at 1 LSB bins with a gate of 200, CFG_PERIOD 64, dither, a coded echo and
 half an echo per channel, ambient light and foreign lidar. The coded_auto
 and coded_zs cases require that no record carries ASAT and compare the
-ranges with the float model. The coded_zs cases load a balanced on-off
-keyed code of random chip order as a zero-sum template (Interface
-Specification, section 10.3.1), +A on the chips that the photons follow and
--A on the others, and check that the template sums to zero. The coded_mask cases use the masks of coded_2048
-(CFG_SCALE_FWD 0x03C, CFG_SCALE_INV 0x180, CFG_SCALE_XSP 9) and are
-compared bit-exactly only. Since CFG_SCALE_FWD.AUTO is set at reset, the
-cases of the first table that run CODED frames use the automatic schedule,
-except saturate_coded.
+ranges with the float model. The coded_zs cases load a balanced on-off keyed
+code of random chip order as a zero-sum template (Interface Specification,
+section 10.3.1), +A on the chips that the photons follow and -A on the
+others, and check that the template sums to zero. The coded_mask cases use
+the masks of coded_2048 (CFG_SCALE_FWD 0x03C, CFG_SCALE_INV 0x180,
+CFG_SCALE_XSP 9) and are compared bit-exactly only. Since CFG_SCALE_FWD.AUTO
+is set at reset, the cases of the first table that run CODED frames use the
+automatic schedule, except saturate_coded.
 
 ========================== ================================================= ===============
 Case                       Scenario and checks                               Review item
@@ -687,7 +704,67 @@ tdc_distinct_rate          PULSE, MULTI_EVENT, CFG_TDC_LAT 184, DITHER
                            with the first 16 of each shot accepted and at
                            least as many lost as shots in the last frame,
                            and TDC_DROP and irq must be raised.
+regs_back_to_back          Reads right after writes, each sequence back to
+                           back (section 2.2). After a reset, STATUS, RUN,
+                           STATUS, STOP and STATUS in the sweep: SWEEP
+                           high and RUNNING low, then no fire and RUNNING
+                           low after the sweep. Then PULSE frames at 512
+                           bins. Idle: RING_BASE, then RING_HEAD,
+                           RING_TAIL, STATUS and the ring registers. The
+                           write is taken, both pointers (nonzero before)
+                           read 0, the block is idle and RING_BASE reads
+                           the new value. RUN, then STATUS and RING_SIZE:
+                           RUNNING high, PSLVERR, the ring registers and
+                           pointers kept. In acquisition, RUN and later
+                           STOP, each followed by STATUS, a ring write, the
+                           ring registers and STATUS: RUNNING high after
+                           RUN and low after STOP, BUSY high, PSLVERR,
+                           RING_TAIL as firmware last wrote it and RING_HEAD
+                           at most three frames of records ahead of it.
+                           Idle: STOP, then STATUS and RING_SIZE, taken as
+                           above. RUN and STOP at once, then STATUS:
+                           RUNNING low. A frame on the new ring at the end.
+ring_write_frame_end       Ring writes around the end of a frame. An
+                           attempt is one back-to-back sequence of a STATUS
+                           read, the write, reads of RING_BASE, RING_SIZE,
+                           RING_HEAD and RING_TAIL, and a STATUS read.
+                           While running, attempts follow each other until
+                           a frame record has been answered, and 40 more:
+                           every write is refused. Then STOP in
+                           acquisition and attempts until one is taken.
+                           After STOP the block only turns idle, so a write
+                           after a STATUS read with RUNNING and BUSY low
+                           must be taken, and one before a STATUS read
+                           with RUNNING or BUSY high must be refused.
+                           Between the two either outcome is legal. A taken
+                           write reads back with both pointers 0 and no
+                           burst may follow it in 2,000 cycles. A refused
+                           one leaves the registers and RING_TAIL as they
+                           were. RING_BASE first, then RING_SIZE. The
+                           records left unread at the taken write are read
+                           from memory, and a frame on the new ring ends
+                           the case. It fails unless it saw writes while
+                           running, while busy after STOP and one taken in
+                           each part.
 ========================== =================================================
+
+In both cases every STATUS read must have defined buffer states and BUSY
+high whenever a buffer is not FREE, and every record is compared
+bit-exactly with the model.
+
+The checker ``mdt_top_chk`` is bound into ``mdt_top`` in every top-level
+case and is connected to ports of the unit instances. The register block
+takes the writer's part of BUSY from the cycle before the access phase
+(Interface Specification, section 10.2), so a ring write in the writer's
+first busy cycle is taken. This is safe only while ``sch_busy`` is high in
+that cycle. The assertion ``a_wr_busy_under_sch`` therefore requires that
+``wr_busy`` of ``mdt_wr`` rises only in a cycle in which ``sch_busy`` of
+``mdt_sch`` is high, and ``a_ring_write_idle`` requires both flags low in
+the access cycle of every accepted ring write (``reg_ring_cfg_wr`` follows
+it). The checker's cover points ``c_wr_busy_rise`` and
+``c_ring_write_after_busy`` (an accepted ring write within 32 cycles of
+both flags falling) are checker points of the coverage report and are not
+gated.
 
 Every case checks the control outputs (laser_fire, m_axi_awvalid,
 m_axi_wvalid, m_axi_bready, pready, pslverr, irq) on every edge in reset
@@ -762,7 +839,9 @@ carries the template job. The bound is given for 2,048 and 512 bins, so
 prints the largest latency of each. With seed 1 on commit 557ebcd the CODED
 frames reached at most 5,565 cycles at 512 bins (coded_short, frame 0 with
 its template job, the later frames 5,424 to 5,436) and 20,789 cycles at
-2,048 bins (coded_mask_2048_multi, frame 0). The bench builds from the file
+2,048 bins (coded_mask_2048_multi, frame 0). ``make top-latency`` with
+seed 1 on commit 955dc2c, whose RTL is the release RTL, gave the same
+largest latency in every case as these runs and those of section 6.1. The bench builds from the file
 list ``rtl/mdt_top.f``.
 
 6.1 Results
@@ -877,11 +956,11 @@ The coded_zs cases were added after that run. The following table gives
 their results with seeds 1 and 2 (``make run-top.<case> SEEDS="1 2"``) on
 the bench of commit fc552d5, with the float figures of the float check of
 commit 20ef00e. The wall times are those of the first run on commit dd9f779,
-whose float check predates the find_peaks rule of section 4. Every record of every frame was bit-exact with
-the model and no record carried ASAT. Both seeds gave the same float
-figures, and the misses that the float check printed are listed in known
-issue K8. Wall is the simulator's wall time of seed 1, with two cases at a
-time on a shared machine.
+whose float check predates the find_peaks rule of section 4. Every record of
+every frame was bit-exact with the model and no record carried ASAT. Both
+seeds gave the same float figures, and the misses that the float check
+printed are listed in known issue K8. Wall is the simulator's wall time of
+seed 1, with two cases at a time on a shared machine.
 
 =================== ======== ====== ==================================
 Case                Result   Wall   Note
@@ -907,6 +986,51 @@ comparison (the CODED cases of known issue K8) or the latency
 same with every seed, because the stimulus does not depend on the seed, and
 they equal those of sections 6.1 and known issue K8. No assertion fired and
 no record differed from the model in any of the 440 runs.
+
+This run has not been repeated on the release RTL (commit cac5787). After
+commit fc552d5 the register block, the scheduler, the candidate stage of
+``mdt_pk``, the RAM wrappers and the control modules of the transforms
+changed, and the release RTL has run every top-level case with seeds 1 and
+2 only (``.ci/run`` on commit 1205d3a).
+
+regs_back_to_back, ring_write_frame_end and ``mdt_top_chk`` were added
+after that run. The following table gives the results of the two cases with
+seeds 1 and 2 (``make run-top.<case> SEEDS="1 2"``) on commit 613000c, one
+case at a time on a shared machine. Both seeds printed the same figures.
+Wall and CPU are those of seed 1.
+
+==================== ======== ====== ====== ====================================
+Case                 Result   Wall   CPU    Note
+==================== ======== ====== ====== ====================================
+regs_back_to_back    pass     130 s  74 s   13 frames and 403 records
+                                            bit-exact, one frame prepared
+                                            between RUN and STOP at once
+ring_write_frame_end pass     67 s   62 s   11 frames and 341 records
+                                            bit-exact, 670 ring writes refused
+                                            while running, 1,181 busy after
+                                            STOP, 2 across the busy edge (both
+                                            refused), 2 taken after STATUS
+                                            showed the block idle
+==================== ======== ====== ====== ====================================
+
+On the same bench stop, dark_last_512, coded_short, coded_mask_512_multi,
+regs_limits and reset_first_cycle passed with seeds 1 and 2, and
+long_random (78 frames and 2,054 records bit-exact), ring_full and
+axi_error with seed 1 (``scripts/run_tests.sh``, which ``make
+run-top.<case>`` calls), so ``a_wr_busy_under_sch`` and
+``a_ring_write_idle`` held in those runs as well. ``dvself.apb`` passed
+with seeds 1 and 2. No other case was run with the new checker and the new
+APB model, and the coverage build (``make coverage``) was not run, so the
+two cover points of ``mdt_top_chk`` have no measured result yet.
+
+The following checks were each shown to fail once, in a scratch copy of
+the bench that was not committed, with seed 1: a gap in a sequence and one
+transfer more expected (both caught by the ticket check), RUNNING 0
+expected right after RUN, RING_HEAD nonzero expected after an accepted
+RING_BASE, RING_TAIL changed expected after a refused write, a refusal
+expected after STATUS showed the block idle, and ``a_wr_busy_under_sch``
+with ``sch_busy`` inverted. Each run ended with ``TEST FAILED`` on the
+altered check. The other checks of the two cases were not altered.
 
 6.2 Random initial state
 ------------------------
@@ -1015,6 +1139,9 @@ reset inside an APB access phase, bursts outstanding    reset_traffic        yes
 access, TDC event and stale response on edges 1 to 3    reset_first_cycle    yes
 sweep length and quiet ports in the sweep               reset_alone          yes
 every PSLVERR case of the register map                  regs_map             yes
+reads right after ring writes, RUN and STOP, idle and   regs_back_to_back    yes
+running
+ring writes back to back across the end of a frame      ring_write_frame_end yes
 every RW setting written during RUN, seen at a boundary regs_map             yes
 64 frames of random settings under CFG_LOCK             long_random          yes
 settings change inside a frame, CFG_LOCK                mode_switch          yes
@@ -1132,9 +1259,9 @@ The following table gives the figures of ``make coverage-report`` after the
 instrumented runs of ``make check`` (every case of every bench with seeds 1
 and 2, 451 coverage files), measured by ``.ci/run`` on a fresh clone of
 commit 6e10f56. This is the last run whose merged report was read unit by
-unit. The later runs of ``.ci/run`` on fresh clones of commits 9f2f404 and
-de7554b gave the totals in the README, and their per-unit figures are not
-given here. A unit passes at 90 % of its line points and of its branch
+unit. The totals in the README come from the later run of ``.ci/run`` on a
+fresh clone of commit 1205d3a, and its per-unit figures are not given
+here. A unit passes at 90 % of its line points and of its branch
 points. The transforms (``mdt_ffw``, ``mdt_xsp``, ``mdt_fiv``, the
 ``mdt_sdf_*`` files and the twiddle tables) are in one row, and the peak
 detection files with ``mdt_sqrt`` in ``mdt_pk``.
@@ -1160,8 +1287,10 @@ total        1855/1864  99.5     1216/1220  99.7     pass
 The ``top`` row has no points, because ``mdt_top`` and ``mdt_lane`` hold
 only instances and continuous assignments. In that run the listed known
 failures stopped at their first failure without a coverage file and were
-left out, so the figures do not hold their stimulus. They have not been
-measured since with the known failures merged.
+left out, so the figures do not hold their stimulus. The run of commit
+1205d3a merged them with their matched failure lines (506 coverage files of
+253 cases) and gave 1,856 of 1,865 line points (99.5 %) and 1,227 of 1,230
+branch points (99.8 %).
 
 The point counts of the table (1,864 line and 1,220 branch points) belong
 to the RTL of commit 6e10f56. Fourteen RTL files changed before commit
@@ -1170,8 +1299,8 @@ wrappers, and the RTL of commits 9f2f404
 to 05303c9, which is the same in all of them, has 1,798 line and 1,228
 branch points. The runs of the next paragraphs were made on that RTL. The
 control modules of the transforms (``mdt_ffw_ctl`` and ``mdt_fiv_ctl``)
-were split out later, and the point counts of the present RTL have not
-been measured.
+were split out later. The release RTL (commit cac5787, unchanged up to
+commit 1205d3a) has 1,865 line and 1,230 branch points.
 
 The effect was measured on three top-level cases with seed 1 (``make
 coverage JOBS=2 TESTS="top.dark_last_512 top.dark_tail_512
@@ -1267,9 +1396,14 @@ and runs its cases until one fails. Only the units of
 
 Each unit with a row to run also gets a baseline. Its bench is built on an
 unmutated copy and every case of its test target runs once, with the same
-seed as the mutant runs. The baseline and the mutants share one job queue,
-and every row is judged after the queue. The following table gives the
-result of a row.
+seed as the mutant runs. The proofs, the baselines and the mutants share
+one job queue in this order, and every row is judged after the queue.
+Before its build a mutant waits until its unit's baseline bench has been
+built, for at most an hour. Its copy is still verilated from its own
+mutated source, and its compile takes every object whose C++ the fault
+leaves unchanged from the compiler cache (section 10). Neither the wait
+nor the cache changes a result. The following table gives the result of a
+row.
 
 ============ ===========================================================
 Result       Condition
@@ -1381,9 +1515,12 @@ false. The equivalence holds only on reachable states.
 8.5.3 Results
 ~~~~~~~~~~~~~
 
-A full run of ``make mutants`` with two jobs (``MUTANT_JOBS=2``,
-``JOBS=1``) on a shared machine gave 30 killed, 1 waived (M16, proved) and
-4 retired, with every baseline passing. The following table gives the
+A full run of ``make mutants`` on commit a3955d6 with two jobs
+(``MUTANT_JOBS=2``, ``JOBS=1``) on a shared machine gave 30 killed, 1
+waived (M16, proved) and 4 retired, with every baseline passing. The
+``.ci/run`` of commit 1205d3a, on the release RTL with one more ``pk`` case
+and three more ``reg`` cases, also gave 30 killed and 1 waived. Its
+killing cases were not recorded. The following table gives the
 baseline of each unit, with its cases and times, and the killing cases.
 
 ====== ====== ========== ======== ==========================================
@@ -1413,6 +1550,36 @@ the proof of M16 213 s. The baselines therefore add about 40 % to the run
 time, and M17 and the proof of M16 about 10 %. Running only the killing
 cases in the baselines would save at most their 135 s of cases, so every
 case runs.
+
+That run compiled every mutant's bench from scratch. The compiler cache was
+then measured with ``make mutants`` on one unit, in copies of the tree
+whose ``dv/mutants/enabled_units.txt`` held that unit alone, on a machine
+shared with layout runs (load average about 30 on 8 cores). hst ran with
+``MUTANT_JOBS=2 make -j 2 JOBS=2``, first without the cache and then with
+it. pk ran with ``MUTANT_JOBS=1 make -j 1 JOBS=1``, both versions side by
+side. The following table gives the wall time, the CPU time of the whole
+run and the build time of each mutant, without the cache and with it. Each
+run gave the same kills as in the table above. The baseline builds start
+with an empty cache and took about as long as before (hst 104 and 80 s, pk
+238 and 262 s).
+
+====== ============== ============ =======================
+Unit   Wall (s)       CPU (s)      Mutant build (s)
+====== ============== ============ =======================
+hst    270 and 136    283 and 125  124 to 141 and 21 to 32
+pk     1,054 and 558  601 and 252  149 to 257 and 23 to 37
+====== ============== ============ =======================
+
+pil was run with the cache only, with ``MUTANT_JOBS=2 make -j 2 JOBS=2``.
+Its baseline bench built in 439 s beside the proof of M16, and its three
+mutants built in 29 to 30 s, each killed by pil.sweep.
+
+A mutant of sdf compiles one file more than its fault needs, the class of
+the testbench, because its C++ holds the path of the transforms model in
+the copy. With ``make bench-sdf`` and ``make bench-reg`` in two copies of
+the tree and one cache, the second copy compiled 1 of the 30 files of the
+sdf bench and none of the 28 files of the reg bench, whose compiler flags
+hold a path in the copy.
 
 8.6 Check Liveness
 ------------------
@@ -1568,6 +1735,13 @@ against the specification.
    more than that reading allows. Proposed: state the number of events of a
    back-to-back run on distinct words that is kept, or that it depends on
    the start of the drain.
+8. Section 6.3 of the Interface Specification does not say that after STOP
+   STATUS.BUSY, once low, stays low until the next RUN. It follows from the
+   frames and records that BUSY covers, and ring_write_frame_end relies on
+   it to judge a ring write from the STATUS reads around it. A read right
+   after an accepted RUN shows RUNNING with BUSY low (STATUS 0x00000001),
+   because the section gives no time for the first preparation. Proposed:
+   state both.
 
 10 Running
 ==========
@@ -1609,7 +1783,7 @@ lmodel     10    lane model (Lane Model Notes, section 2)
 lvm        6     ``mdt_lane`` against the lane model (Lane Model
                  Notes, section 3)
 dvself     11    models without the design (section 5)
-top        55    ``mdt_top`` (section 6)
+top        57    ``mdt_top`` (section 6)
 ========== ===== ==================================================
 
 The following table gives the usual commands.
@@ -1623,6 +1797,25 @@ make test-top                       every top-level case
 make run-top.<case>                 one top-level case
 make top-latency                    latency cases, largest latency per case
 =================================== ===========================================
+
+``make test`` starts every case as soon as its bench is built, and the
+cases of the unit benches run while the top-level bench is built. The
+top-level cases are queued first, in decreasing order of their time with
+seeds 1 and 2 in the instrumented run of ``.ci/run`` on commit 1205d3a
+(``TOP_BY_TIME`` in the Makefile), so that no long case starts last. A
+top-level case that is not in that list is queued after the listed ones.
+The order changes no result.
+
+Every bench is compiled through ccache when it is installed, and
+``.ci/run`` installs it. The cache is the folder ``ccache`` in the build
+folder (``CCACHE_DIR``), and ``VL_OBJCACHE=`` builds without it. ccache
+hashes the C++ file, every header it includes, the precompiled header,
+the compiler and its flags, and an object is taken from the cache only
+when all of them match. Paths inside the tree are hashed relative to the
+object folder, which lets the copies of ``make mutants`` share the cache.
+``make check`` uses one cache for the instrumented benches and the
+mutants, clears its counts at the start and prints its hits and misses at
+the end.
 
 A case passes when its binary exits with 0, prints ``TEST PASSED`` and never
 ``TEST FAILED``. Every case has a cycle watchdog. The seeds of the photon
