@@ -1606,7 +1606,7 @@ without their module. The script itself was run over wr, hst, hst512,
 sdf256, sdf512 and lvm, and gave the same counts where both ran. Every
 assertion of the checkers these benches bind counted enabling cycles, with
 the exceptions in the following table. The top-level bench, and so
-``mdt_apb_chk``, was not run this way.
+``mdt_apb_chk`` and ``mdt_top_chk``, was not run this way.
 
 =================================== ========================================
 Assertion                           Count
