@@ -1581,6 +1581,116 @@ the tree and one cache, the second copy compiled 1 of the 30 files of the
 sdf bench and none of the 28 files of the reg bench, whose compiler flags
 hold a path in the copy.
 
+8.6 Check Liveness
+------------------
+
+A concurrent assertion whose antecedent is never true passes without
+checking anything. ``dv/checkers/antecedents.py`` counts the cycles in
+which each assertion of ``dv/checkers`` and ``dv/common`` is enabled. It
+copies the repository into a build folder and adds after every assertion
+a second one under the same clock and ``disable iff``, whose property is
+the negated antecedent (the whole property for an assertion without an
+implication), so that its action block counts the enabling cycles without
+reporting an error. It then builds the named benches on the copy, runs all
+their cases and prints the count of every assertion summed over the cases
+and instances. The script fails when a bench fails a case, when an
+assertion of a checker that the benches bind never counts a cycle, or when
+it is not elaborated at all, unless the assertion is named with
+``--allow``. It is run by hand and is not part of ``make check``, for
+example as ``python3 dv/checkers/antecedents.py BUILD wr hst``.
+
+The instrumentation was run with seed 1 over every case of the benches
+wr, reg, reg512, pk, sch, hst, seq, tdc, fir, pil and sdf, on the RTL of
+commit 955dc2c, by an earlier form of the script that labelled the counts
+without their module. The script itself was run over wr, hst, hst512,
+sdf256, sdf512 and lvm, and gave the same counts where both ran. Every
+assertion of the checkers these benches bind counted enabling cycles, with
+the exceptions in the following table. The top-level bench, and so
+``mdt_apb_chk`` and ``mdt_top_chk``, was not run this way.
+
+=================================== ========================================
+Assertion                           Count
+=================================== ========================================
+``mdt_hst_chk`` ``a_bin_range``,    not elaborated in hst, because both
+``a_start_size``                    exist only when ``MAX_BINS`` is below
+                                    2,048. The hst512 bench was added for
+                                    them, where they counted 879,322 and
+                                    880 cycles. Both check the unit's
+                                    inputs, so no fault of ``mdt_hst`` can
+                                    make them fail.
+``mdt_wr_chk`` ``a_frame_kept``     not elaborated in the writer bench,
+                                    which builds with
+                                    ``MDT_WR_FRAMES_UNSPACED`` (Control
+                                    Units, section 4). Runs in the top-level
+                                    bench, not counted here.
+``mdt_tdc_chk`` ``a_full_drops``,   44 cycles over the cases, on some
+``a_drop_cause``                    channels only
+``mdt_sdf_tw_chk``                  281 cycles, in some twiddle slots only
+``a_conflict_flush``
+``mdt_ram_2p_chk``                  not elaborated. An address of
+``a_wr_addr_range``,                clog2(DEPTH) bits cannot pass a depth
+``a_rd_addr_range``,                that is a power of two, which every RAM
+``mdt_ram_sp_chk`` ``a_addr_range`` of the design has, so these checks
+                                    could never fail and now exist only for
+                                    other depths. They counted cycles
+                                    before that change.
+=================================== ========================================
+
+A run of the script therefore needs ``--allow`` for every assertion of the
+table that was not elaborated in the benches it runs.
+
+A check that counts enabling cycles can still be written so that it never
+fails. Each of the following checks was therefore shown to fail on a
+deliberate test bug, a one-line fault applied to a copy of the RTL and
+never committed, with seed 1.
+
+================================ ============================= ===================
+Fault in the copy                Case                          Check that failed
+================================ ============================= ===================
+writer ring-full test inverted,  wr.wrap4k, wr.random          end-of-phase count
+so every record is dropped                                     of written records
+writer 4 KB boundary close       wr.wrap4k, wr.random          ``a_no_4k_cross``
+removed
+increment engine saturates the   hst.saturate                  ``a_merge_conserved``
+upper bin of a word at 4,094
+TDC channel takes events while   tdc.late_last                 ``a_owed_discard``
+a last-of-shot is owed
+scheduler sends the frame record sch.pingpong, sch.random      ``a_record_order``
+before the last records of its
+lanes
+peak unit keeps ASAT in a NOTPL  pk.notpl_asat                 ``a_rec_notpl_asat``
+record
+writer record FIFO of 127 words  wr.basic                      ``a_wr_addr_range``
+template statistics scan one     reg.tpl, reg.tpl_stats        ``a_scan_length``
+cycle short
+================================ ============================= ===================
+
+A writer copy that raised WLAST on the second beat of every record failed
+wr.basic in the bench's slave, which ends the case before the immediate
+assertion ``a_wlast`` of ``mdt_wr_chk`` on the same edge, so ``a_wlast``
+is not shown failing. The other assertions that counted cycles were not
+given a fault of their own.
+
+Before the end-of-phase count was added, wr.wrap4k and wr.random passed on
+the first fault, because their phases allow drops and the scoreboard
+compared only the records that arrived. Every phase of the writer bench
+now fails when it wrote no record or no frame record, and both rings of
+wr.wrap4k must wrap and end a burst on a 4 KB boundary inside the ring.
+
+The histogram bench counted nonzero bins from its own model at every read,
+so the check of ``read_everything`` and the clear check of the ``sizes``
+case compared the model with itself and could not fail. Both now count the
+bins that the unit read as nonzero, and ``sizes`` also requires its first
+readout of each size to read a count. The per-bin comparison of every read
+with the model still fails first on a wrong count.
+
+The pile-up bench case ``reset`` checked after reset that its own queue of
+expected samples was empty, which it had just cleared, so the check could
+not fail, and no output in reset was checked at all. The bench now fails
+on any ``pil_valid`` or ``pil_info_valid`` from the cycle after reset is
+asserted to 40 cycles after its release. A pile-up copy whose output valid
+holds its value in reset fails pil.reset on this check.
+
 9 Open Points
 =============
 
@@ -1640,7 +1750,8 @@ The benches are built and run by the project Makefile. Every case of every
 bench below is part of ``make test`` and so of ``make check`` and
 ``.ci/run``. ``make list`` prints the cases. Units with a ``MAX_BINS``
 parameter are built at its default of 2,048 bins, except in ``sdf256``
-(``MAX_BINS`` 256), ``sdf512`` and ``reg512`` (``MAX_BINS`` 512). The
+(``MAX_BINS`` 256), ``sdf512``, ``reg512`` and ``hst512`` (``MAX_BINS``
+512). The
 following table lists the benches with the document that gives their
 cases.
 
@@ -1650,6 +1761,7 @@ Bench      Cases Units and cases
 tdc        11    ``mdt_tdc`` (Acquisition Units, section 6)
 seq        11    ``mdt_seq`` (Acquisition Units, section 6)
 hst        10    ``mdt_hst`` (Histogram Unit, section 6)
+hst512     10    as ``hst`` at 512 bins, with sizes up to 512
 sch        13    ``mdt_sch`` (Scheduler Unit, section 9)
 pil        14    ``mdt_pil`` (Lane Front, section 3)
 fir        9     ``mdt_fir`` (Lane Front, section 3)
