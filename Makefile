@@ -88,11 +88,27 @@ help:
 	@echo "make test-<bench> | bench-<bench> | run-<bench>.<case>"
 	@echo "make coverage | coverage-report | mutants | sdf-sqnr | top-latency | chain-bound"
 	@echo "make formal | formal-hst | formal-sch | formal-pil"
+	@echo "make antecedents (enabling cycles of the checker assertions, outside CI)"
 	@echo "make synth | synth-report | sta | mul-study | pnr | pnr-report (outside CI)"
 	@echo "make gls | gls-netlist | gls-cells | gls-expect | gls-reset | gls-frames (outside CI)"
 	@echo "make ram-check (SRAM wrappers against the PDK macro models, in make check)"
 	@echo "make sta-selftest (timing checks of make sta on small netlists, in make check)"
 	@echo "benches: $(BENCHES)"
+
+
+# Enabling cycles of every checker assertion over the unit benches, by hand
+# (outside make check). The allowed rows are the checks that no unit bench
+# elaborates (Verification Plan, section 8.6).
+ANTECEDENT_BENCHES ?= wr reg reg512 pk pk_arith sch hst hst512 seq tdc fir pil sdf sdf256 sdf512 lvm
+ANTECEDENT_ALLOW   ?= mdt_wr_chk.sv:mdt_wr_chk.a_frame_kept \
+                      mdt_ram_chk.sv:mdt_ram_2p_chk.a_wr_addr_range \
+                      mdt_ram_chk.sv:mdt_ram_2p_chk.a_rd_addr_range \
+                      mdt_ram_chk.sv:mdt_ram_sp_chk.a_addr_range
+
+.PHONY: antecedents
+antecedents:
+	python3 dv/checkers/antecedents.py $(BUILD)/antecedents $(ANTECEDENT_BENCHES) \
+	  $(addprefix --allow ,$(ANTECEDENT_ALLOW))
 
 list:
 	@for t in $(TESTS); do echo $$t; done

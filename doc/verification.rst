@@ -1596,8 +1596,9 @@ their cases and prints the count of every assertion summed over the cases
 and instances. The script fails when a bench fails a case, when an
 assertion of a checker that the benches bind never counts a cycle, or when
 it is not elaborated at all, unless the assertion is named with
-``--allow``. It is run by hand and is not part of ``make check``, for
-example as ``python3 dv/checkers/antecedents.py BUILD wr hst``.
+``--allow``. ``make antecedents`` runs it over every unit bench with the
+allowed rows of the following table that no unit bench elaborates. It is
+not part of ``make check``.
 
 The instrumentation was run with seed 1 over every case of the benches
 wr, reg, reg512, pk, sch, hst, seq, tdc, fir, pil and sdf, on the RTL of
