@@ -182,7 +182,9 @@ fifo_full      one event per cycle on every channel, drops must occur, the
                event at least one per two cycles
 saturate       4,094 to 16,000 hits on one bin or both bins of a word,
                saturated bins and ``hst_sat_inc`` count
-sizes          every size, then a second readout that must read zero
+sizes          every size, then a second readout that must read zero,
+               with at least one nonzero count read before the clear
+               (also in the hst512 bench, built with ``MAX_BINS`` 512)
 reset_mid      reset during traffic and a readout, a second reset inside
                the sweep, an event in the first cycle after reset, then
                every bank reads zero except that event, then traffic
