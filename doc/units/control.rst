@@ -424,7 +424,7 @@ basic           two lanes, no stalls, no drop
 both_lanes      bursts on both lanes in the same cycle, paced to one record a
                 cycle on average, stalls and response delays, no drop
 wrap4k          a 21-slot ring across a 4 KB boundary, then a 300-slot ring
-                starting 16 bytes below one; both rings must wrap and end a
+                starting 16 bytes below one. Both rings must wrap and end a
                 burst on a 4 KB boundary inside the ring, and every phase
                 must write records and frame records
 ring_full       tail held at 0, exactly 15 records written and the rest
