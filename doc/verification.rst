@@ -1598,7 +1598,9 @@ assertion of a checker that the benches bind never counts a cycle, or when
 it is not elaborated at all, unless the assertion is named with
 ``--allow``. ``make antecedents`` runs it over every unit bench with the
 allowed rows of the following table that no unit bench elaborates. It is
-not part of ``make check``.
+not part of ``make check``. The figures below come from runs of the script
+by hand, before the make target was added, and the target itself has not
+yet been run to its end.
 
 The instrumentation was run with seed 1 over every case of the benches
 wr, reg, reg512, pk, sch, hst, seq, tdc, fir, pil and sdf, on the RTL of
