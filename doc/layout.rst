@@ -446,42 +446,45 @@ position of slot 4 in ``mdt_ffw`` and the down position of slot 4 in
 port-to-port paths, as are the paths of a control block from an input to
 an output port.
 
-The plan engine and the two control blocks meet every target (section
-6). The first run of ``sdf_fiv_bf10`` misses hold at the fast corner by
-0.051 ns. The other eight blocks have not been laid out.
+The plan engine, the two control blocks, the flop feedback stage
+``sdf_ffw_bf6`` and the forward RAM stages ``sdf_ffw_bf9`` and
+``sdf_ffw_bf10`` meet every target (section 6). The first run of
+``sdf_fiv_bf10`` misses hold at the fast corner by 0.051 ns. The other
+blocks have no finished run yet.
 
 6 Results
 =========
 
 The following table gives the figures of each finished run, measured by
-``make pnr`` and then ``make pnr-report``, on the RTL of commit bfeea76
-(``mdt_seq``, ``mdt_sch``), of commit f1eb69d (``mdt_pil``, with the
-routing-layer setting of section 4), of commit 915bd48 (``sdf_plan``,
-the plan engine block of section 5.1), of commit 4565536 (the control
-blocks ``sdf_ffw_ctl`` and ``sdf_fiv_ctl``), of commit cac5787 (``mdt_reg``,
-the release RTL) and of commit 6a198d8 (``sdf_fiv_bf10``, ``mdt_wr``). The RTL of commit 6a198d8 differs from the release RTL
+``make pnr`` and then ``make pnr-report`` on a clean export of the commit
+named in the table. The RTL of commit 6a198d8 differs from the release RTL
 (commit cac5787) in these units only by the elaboration stop of the RAM
 wrappers, which adds no logic. In a check outside the make targets, the
 whole design elaborated by Yosys (hierarchy and processes) had the same
 modules with the same statistics at both commits, apart from
-``mdt_sch_feed``, ``mdt_pk_cand`` and ``mdt_reg``.
-Cells and area are those of the finished layout, with clock and repair
-buffers. Slack is in ns.
+``mdt_sch_feed``, ``mdt_pk_cand`` and ``mdt_reg``. Commit 955dc2c has the
+release RTL with the flop-input class of ``mdt_wr`` and the hold margins
+of section 4. The RTL of ``mdt_sch`` and ``mdt_pil`` has changed since
+their runs. Cells and area are those of the finished layout, with clock
+and repair buffers. Slack is in ns.
 
-============ ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
-Unit         Cells  Macros Area    Util  Setup Setup Hold  Hold  Unrouted DRC Result
-                           (um2)   (%)   slow  fast  slow  fast
-============ ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
-mdt_seq       1,837      0  31,286  55.5 1.701 5.018 0.746 0.168        0   0 met
-mdt_sch      19,060      0 292,813  52.0 0.224 1.421 0.794 0.172        0   0 met
-mdt_pil      36,640      0 546,352  44.0 0.284 4.475 0.593 0.088        0   0 met
-sdf_plan     12,788      0 186,901  44.6 0.440 4.531 0.700 0.138        0   0 met
-sdf_ffw_ctl   3,373      0  52,654  52.5 0.170 1.393 0.662 0.135        0   0 met
-sdf_fiv_ctl     895      0  16,484  66.7 0.386 1.473 0.741 0.161        0   0 met
-mdt_reg       8,180      1 224,150  42.8 0.200 1.459 0.628 0.121        0   0 met
-sdf_fiv_bf10  5,530      2 312,639  37.8 0.631 4.625 0.154 -0.051       0   0 missed
-mdt_wr       16,061      4 692,105  41.6 -0.144 4.283 -0.339 -0.180      0   0 missed
-============ ====== ====== ======= ===== ===== ===== ===== ===== ======== === ======
+============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
+Unit         Commit  Cells  Macros Area    Util Setup  Setup Hold   Hold   Unrouted DRC Result
+                                   (um2)   (%)  slow   fast  slow   fast
+============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
+mdt_seq      bfeea76  1,837      0  31,286 55.5  1.701 5.018  0.746  0.168        0   0 met
+mdt_sch      bfeea76 19,060      0 292,813 52.0  0.224 1.421  0.794  0.172        0   0 met
+mdt_pil      f1eb69d 36,640      0 546,352 44.0  0.284 4.475  0.593  0.088        0   0 met
+sdf_plan     915bd48 12,788      0 186,901 44.6  0.440 4.531  0.700  0.138        0   0 met
+sdf_ffw_ctl  4565536  3,373      0  52,654 52.5  0.170 1.393  0.662  0.135        0   0 met
+sdf_fiv_ctl  4565536    895      0  16,484 66.7  0.386 1.473  0.741  0.161        0   0 met
+mdt_reg      cac5787  8,180      1 224,150 42.8  0.200 1.459  0.628  0.121        0   0 met
+sdf_ffw_bf6  955dc2c 13,968      0 272,924 50.9  0.335 4.479  0.653  0.125        0   0 met
+sdf_fiv_bf10 6a198d8  5,530      2 312,639 37.8  0.631 4.625  0.154 -0.051        0   0 missed
+mdt_wr       6a198d8 16,061      4 692,105 41.6 -0.144 4.283 -0.339 -0.180        0   0 missed
+sdf_ffw_bf9  955dc2c  5,203      2 190,327 41.5  0.706 4.579  0.922  0.250        0   0 met
+sdf_ffw_bf10 955dc2c  5,463      2 257,881 39.8  0.315 4.411  0.929  0.261        0   0 met
+============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
 in detailed routing, which started from 16,013 violations (25,995 for the
@@ -513,6 +516,14 @@ macro view then used up. Its next run takes a larger hold margin for the
 blocks with macros. The run took 184 minutes with two threads on a machine
 shared with the test runs, and detailed routing cleared 3,025 violations in
 eight iterations.
+
+The flop feedback stage ``sdf_ffw_bf6`` and the forward RAM stages
+``sdf_ffw_bf9`` and ``sdf_ffw_bf10`` met every target in their first runs
+(commit 955dc2c), the RAM stages with the 0.4 ns hold margin of section 4.
+Their hold slack at the fast corner (0.250 and 0.261 ns) is set by the
+data inputs of their feedback macros. The runs took 138, 150 and 146
+minutes with two threads on a machine shared with other layout runs and
+the test runs.
 
 The control blocks took 13 minutes (``sdf_fiv_ctl``) and 33 minutes
 (``sdf_ffw_ctl``) with two threads. Of their cells, 208 and 173 are hold
