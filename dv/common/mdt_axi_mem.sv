@@ -64,8 +64,10 @@ module mdt_axi_mem (
   int            aw_stall_pct = 0;
   int            w_stall_pct = 0;
   int            b_delay_max = 0;
+  int            b_delay_min = 0;
   int            err_pct = 0;
   int            err_next = 0;
+  logic   [ 1:0] err_resp = 2'b10;
   logic   [31:0] ring_base = 32'h0;
   int            ring_size = 0;
   bit            strict_ring = 1;
@@ -184,8 +186,8 @@ module mdt_axi_mem (
       poke(b.addr + 8 * i, old);
     end
     r.id    = b.id;
-    r.resp  = b.err ? 2'b10 : 2'b00;
-    delay   = rng.below(b_delay_max + 1);
+    r.resp  = b.err ? err_resp : 2'b00;
+    delay   = b_delay_min + rng.below(b_delay_max + 1);
     r.due   = cycle + 1 + delay;
     r.addr  = b.addr;
     r.beats = b.beats;
