@@ -2112,6 +2112,14 @@ module tb_mdt_top;
 
   initial begin
     @(case_go);
+    if (spec_case_known(test_name)) begin
+      spec_case_run(test_name);
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
     if (!(test_name inside {
                             "pulse_multi_2048",
                             "pulse_multi_512",
@@ -2167,7 +2175,7 @@ module tb_mdt_top;
                             "reset_traffic",
                             "reset_first_cycle",
                             "tdc_overflow",
-                            "tdc_distinct_rate"}))
+                            "tdc_distinct_rate"}) && !spec_case_known(test_name))
       dv_fail({"unknown case ", test_name});
   end
 

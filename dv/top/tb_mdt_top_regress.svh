@@ -1396,3 +1396,823 @@ task automatic case_tdc_distinct_rate();
   $display("distinct: %0d events lost in all, %0d in the last frame, %0d runs of %0d a frame",
            drops_total, drops_last, runs, DISTINCT_RUN);
 endtask
+
+// ============================================================================
+// Interface cases from the specification's own figures
+// ============================================================================
+// Expected values here are typed in from the Interface Specification instead
+// of taken from the register header, so that a wrong header constant fails
+// too. Disagreements are counted with dv_fail_late, so a case runs to its end
+// and reports each of them once.
+logic [31:0] spec_reset[int];
+
+task automatic spec_reset_fill();
+  spec_reset.delete();
+  spec_reset['h000] = 32'h4D44_5401;
+  spec_reset['h004] = 32'h0;
+  spec_reset['h008] = 32'h0;
+  spec_reset['h00C] = 32'h0;
+  spec_reset['h010] = 32'h0;
+  spec_reset['h014] = 32'h0;
+  spec_reset['h020] = 32'h0;
+  spec_reset['h024] = 32'd2048;
+  spec_reset['h028] = 32'd1;
+  spec_reset['h02C] = 32'd0;
+  spec_reset['h030] = 32'd400;
+  spec_reset['h034] = 32'd1000;
+  spec_reset['h038] = 32'd16;
+  spec_reset['h03C] = 32'h0000_FFFF;
+  spec_reset['h040] = 32'h0000_ACE1;
+  spec_reset['h044] = 32'h0000_0DFF;
+  spec_reset['h048] = 32'h0000_0180;
+  spec_reset['h04C] = 32'd11;
+  spec_reset['h050] = 32'd8;
+  spec_reset['h054] = 32'h50;
+  spec_reset['h058] = 32'd4;
+  spec_reset['h05C] = 32'd3;
+  for (int j = 0; j < 16; j++) spec_reset['h080+4*j] = 32'h0;
+  spec_reset['h100] = 32'h0;
+  spec_reset['h104] = 32'd4096;
+  spec_reset['h108] = 32'h0;
+  spec_reset['h10C] = 32'h0;
+  spec_reset['h110] = 32'h0;
+  spec_reset['h114] = 32'h0;
+  for (int a = 'h180; a <= 'h198; a += 4) spec_reset[a] = 32'h0;
+  for (int c = 0; c < 16; c++) begin
+    spec_reset['h200+4*c] = 32'h0;
+    spec_reset['h240+4*c] = 32'h0;
+  end
+endtask
+
+task automatic spec_reset_check(input string when);
+  int wrong;
+  wrong = 0;
+  foreach (spec_reset[a]) begin
+    logic [31:0] v;
+    bit err;
+    u_apb.read(a[11:0], v, err);
+    if (err || v !== spec_reset[a]) begin
+      $display("%s: register %03h reads %08h with PSLVERR %0d, reset value %08h", when, a, v, err,
+               spec_reset[a]);
+      wrong++;
+    end
+  end
+  if (wrong != 0) dv_fail_late($sformatf("%s: %0d registers off their reset values", when, wrong));
+endtask
+
+// A write that must complete with PSLVERR and leave the register as it was
+task automatic spec_refused(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, input logic [31:0] keep, input string why);
+  logic [31:0] v;
+  bit err;
+  u_apb.write(addr, data, strb, err);
+  if (!err)
+    dv_fail_late($sformatf("%s: write %03h = %08h strobes %h completed without PSLVERR", why,
+                           addr, data, strb));
+  u_apb.rd(addr, v);
+  if (v !== keep)
+    dv_fail_late($sformatf("%s: %03h reads %08h after a refused write, was %08h", why, addr, v,
+                           keep));
+endtask
+
+task automatic spec_taken(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                          input logic [31:0] expect_value, input string why);
+  logic [31:0] v;
+  bit err;
+  u_apb.write(addr, data, strb, err);
+  if (err)
+    dv_fail_late($sformatf("%s: PSLVERR on legal write %03h = %08h strobes %h", why, addr, data,
+                           strb));
+  u_apb.rd(addr, v);
+  if (v !== expect_value)
+    dv_fail_late($sformatf("%s: %03h reads %08h, expected %08h", why, addr, v, expect_value));
+endtask
+
+// Every word offset of the 4 KB space that holds no register, then
+// offsets that are not word aligned
+task automatic spec_undefined_offsets();
+  int offsets, read_misses, write_misses, first_read, first_write;
+  int unaligned[$] = '{'h001, 'h00D, 'h025, 'h02E, 'h033, 'h10A, 'h111, 'h3FF};
+  offsets = 0;
+  read_misses = 0;
+  write_misses = 0;
+  first_read = -1;
+  first_write = -1;
+  for (int a = 0; a < 4096; a += 4) begin
+    logic [31:0] v;
+    bit err;
+    if (spec_reset.exists(a)) continue;
+    offsets++;
+    u_apb.read(a[11:0], v, err);
+    if (!err) begin
+      read_misses++;
+      if (first_read < 0) first_read = a;
+    end
+    // values that are legal in most registers, so an alias would take them
+    u_apb.write(a[11:0], 32'h0000_0100, 4'hF, err);
+    if (!err) begin
+      write_misses++;
+      if (first_write < 0) first_write = a;
+    end
+    u_apb.write(a[11:0], 32'h0000_0002, 4'hF, err);
+    if (!err) begin
+      write_misses++;
+      if (first_write < 0) first_write = a;
+    end
+  end
+  $display("undefined offsets: %0d, reads without PSLVERR %0d, writes without PSLVERR %0d",
+           offsets, read_misses, write_misses);
+  if (spec_reset.size() != 83 || offsets != 941)
+    dv_fail($sformatf("%0d registers and %0d undefined offsets, 83 and 941 expected",
+                      spec_reset.size(), offsets));
+  if (read_misses != 0)
+    dv_fail_late($sformatf("%0d reads of undefined offsets without PSLVERR, first at %03h",
+                           read_misses, first_read));
+  if (write_misses != 0)
+    dv_fail_late($sformatf("%0d writes to undefined offsets without PSLVERR, first at %03h",
+                           write_misses, first_write));
+  spec_reset_check("after writes to undefined offsets");
+
+  read_misses  = 0;
+  write_misses = 0;
+  foreach (unaligned[i]) begin
+    logic [31:0] v;
+    bit err;
+    u_apb.read(unaligned[i][11:0], v, err);
+    if (!err) begin
+      $display("unaligned read of %03h returned %08h without PSLVERR", unaligned[i], v);
+      read_misses++;
+    end
+    u_apb.write(unaligned[i][11:0], 32'h0000_0100, 4'hF, err);
+    if (!err) begin
+      $display("unaligned write of %03h completed without PSLVERR", unaligned[i]);
+      write_misses++;
+    end
+  end
+  if (read_misses != 0)
+    dv_fail_late($sformatf("%0d of %0d unaligned reads without PSLVERR", read_misses,
+                           unaligned.size()));
+  if (write_misses != 0)
+    dv_fail_late($sformatf("%0d of %0d unaligned writes without PSLVERR", write_misses,
+                           unaligned.size()));
+  spec_reset_check("after unaligned accesses");
+endtask
+
+// Every RW register at a legal value away from its reset value
+task automatic spec_dirty();
+  u_apb.wr('h010, 32'h2A);
+  u_apb.wr('h020, 32'h7);
+  u_apb.wr('h024, 32'd256);
+  u_apb.wr('h028, 32'd8);
+  u_apb.wr('h02C, 32'd1234);
+  u_apb.wr('h030, 32'd7);
+  u_apb.wr('h034, 32'd77);
+  u_apb.wr('h038, 32'd100);
+  u_apb.wr('h03C, 32'h00F0);
+  u_apb.wr('h040, 32'h1234);
+  u_apb.wr('h044, 32'h0AB);
+  u_apb.wr('h048, 32'h055);
+  u_apb.wr('h04C, 32'd3);
+  u_apb.wr('h050, 32'd2);
+  u_apb.wr('h054, 32'h11);
+  u_apb.wr('h058, 32'd9);
+  u_apb.wr('h05C, 32'd0);
+  for (int j = 0; j < 16; j++) u_apb.wr(12'h080 + 12'(4 * j), 32'(j + 1));
+  u_apb.wr('h100, 32'h0000_0100);
+  u_apb.wr('h104, 32'd99);
+  u_apb.wr('h10C, 32'd5);
+  u_apb.wr('h114, 32'd0);
+  for (int i = 0; i < 256; i++) u_apb.wr('h110, 32'(i));
+  u_apb.wr('h004, 32'h1 << 2);
+  u_apb.wr('h114, 32'd77);
+  u_apb.wr('h014, 32'h1);
+endtask
+
+task automatic case_regs_spec();
+  logic [31:0] v;
+  bit err;
+  spec_reset_fill();
+  spec_reset_check("reset values");
+  spec_undefined_offsets();
+
+  // TPL_DATA: zero- or sign-extended samples only
+  u_apb.wr('h114, 32'd0);
+  spec_taken('h110, 32'h0000_8000, 4'hF, 32'h0, "TPL_DATA 0x00008000");
+  spec_taken('h110, 32'hFFFF_8000, 4'hF, 32'h0, "TPL_DATA 0xFFFF8000");
+  spec_taken('h110, 32'h0000_FFFF, 4'hF, 32'h0, "TPL_DATA 0x0000FFFF");
+  spec_taken('h110, 32'hFFFF_FFFF, 4'hF, 32'h0, "TPL_DATA 0xFFFFFFFF");
+  spec_taken('h110, 32'h0000_7FFF, 4'hF, 32'h0, "TPL_DATA 0x00007FFF");
+  u_apb.rd_check('h114, 32'd5, 32'hFFFF_FFFF);
+  spec_refused('h110, 32'hFFFF_0000, 4'hF, 32'h0, "TPL_DATA 0xFFFF0000");
+  spec_refused('h110, 32'h0001_8000, 4'hF, 32'h0, "TPL_DATA 0x00018000");
+  spec_refused('h110, 32'hFFFF_7FFF, 4'hF, 32'h0, "TPL_DATA 0xFFFF7FFF");
+  spec_refused('h110, 32'h8000_0000, 4'hF, 32'h0, "TPL_DATA 0x80000000");
+  u_apb.rd(12'h114, v);
+  if (v != 5) dv_fail_late($sformatf("TPL_INDEX %0d after refused TPL_DATA writes, 5 expected", v));
+  u_apb.wr('h114, 32'd255);
+  u_apb.wr('h110, 32'h1);
+  u_apb.rd(12'h114, v);
+  if (v != 0) dv_fail_late($sformatf("TPL_INDEX %0d after a sample at 255, 0 expected", v));
+
+  // no strobes: no sample stored, no command
+  u_apb.write('h110, 32'h0000_1234, 4'h0, err);
+  if (err) dv_fail_late("PSLVERR on a TPL_DATA write with no strobes");
+  u_apb.rd('h114, v);
+  if (v != 0) dv_fail_late($sformatf("TPL_INDEX %0d after a TPL_DATA write with no strobes", v));
+  u_apb.write('h004, 32'h1 << 2, 4'h0, err);
+  if (err) dv_fail_late("PSLVERR on a LOAD_TPL write with no strobes");
+  u_apb.rd('h008, v);
+  if (v != 0) dv_fail_late($sformatf("STATUS %08h after LOAD_TPL with no strobes", v));
+
+  // PPROT is ignored
+  force pprot = 3'b111;
+  u_apb.read('h000, v, err);
+  if (err || v != 32'h4D44_5401)
+    dv_fail_late($sformatf("read of ID with PPROT 7: %08h, PSLVERR %0d", v, err));
+  spec_taken('h02C, 32'd77, 4'hF, 32'd77, "CFG_GATE with PPROT 7");
+  release pprot;
+  u_apb.wr('h02C, 32'd0);
+
+  // FIR_COEF: the merged value must be a sign extension of bit 11
+  spec_taken('h08C, 32'h0000_0080, 4'b0001, 32'h0000_0080, "FIR_COEF[3] byte 0");
+  spec_refused('h08C, 32'h0000_0800, 4'b0010, 32'h0000_0080, "FIR_COEF[3] byte 1 to 0x880");
+  spec_taken('h08C, 32'hFFFF_F800, 4'b1110, 32'hFFFF_F880, "FIR_COEF[3] bytes 3 to 1");
+  spec_refused('h08C, 32'h0000_0000, 4'b1000, 32'hFFFF_F880, "FIR_COEF[3] byte 3 to 0x00FFF880");
+  spec_taken('h08C, 32'h0000_0800, 4'b0000, 32'hFFFF_F880, "FIR_COEF[3] no strobes");
+  u_apb.wr('h08C, 32'h0);
+
+  // W1C register and commands that change nothing
+  spec_taken('h00C, 32'h0, 4'hF, 32'h0, "IRQ_STATUS write of 0");
+  spec_taken('h00C, 32'h3F, 4'hF, 32'h0, "IRQ_STATUS write of 0x3F with no cause");
+  u_apb.write('h004, 32'h0, 4'hF, err);
+  if (err) dv_fail_late("PSLVERR on a CMD write of 0");
+  u_apb.write('h004, 32'h2, 4'hF, err);
+  if (err) dv_fail_late("PSLVERR on STOP while idle");
+  u_apb.rd('h008, v);
+  if (v != 0) dv_fail_late($sformatf("STATUS %08h after CMD 0 and STOP while idle", v));
+  spec_taken('h014, 32'h1, 4'hF, 32'h1, "CFG_LOCK set");
+  spec_taken('h014, 32'h0, 4'hF, 32'h0, "CFG_LOCK clear");
+
+  // ring pointers
+  spec_refused('h100, 32'h0000_0008, 4'hF, 32'h0, "RING_BASE bit 3");
+  spec_taken('h104, 32'd10, 4'hF, 32'd10, "RING_SIZE 10");
+  spec_taken('h10C, 32'd9, 4'hF, 32'd9, "RING_TAIL 9 of 10");
+  spec_refused('h10C, 32'd10, 4'hF, 32'd9, "RING_TAIL 10 of 10");
+  spec_taken('h100, 32'h0000_0010, 4'hF, 32'h10, "RING_BASE 0x10");
+  u_apb.rd('h10C, v);
+  if (v != 0) dv_fail_late($sformatf("RING_TAIL %0d after a RING_BASE write, 0 expected", v));
+  u_apb.wr('h10C, 32'd3);
+  spec_taken('h104, 32'd4096, 4'hF, 32'd4096, "RING_SIZE back to 4096");
+  u_apb.rd('h10C, v);
+  if (v != 0) dv_fail_late($sformatf("RING_TAIL %0d after a RING_SIZE write, 0 expected", v));
+  spec_taken('h100, 32'h0, 4'hF, 32'h0, "RING_BASE back to 0");
+  u_apb.wr('h114, 32'd0);
+  spec_reset_check("after the legal and refused writes");
+
+  // reset from every RW register changed and a template loaded
+  spec_dirty();
+  u_apb.rd('h008, v);
+  if (!v[2]) dv_fail_late($sformatf("STATUS %08h after LOAD_TPL, TPL_VALID low", v));
+  do_reset(5);
+  wait_sweep_done();
+  spec_reset_check("after reset");
+endtask
+
+// irq against IRQ_STATUS & IRQ_ENABLE for the given enable, after the level
+// has had IRQ_SETTLE cycles to follow
+task automatic spec_irq_level(input logic [31:0] enable, input string why);
+  logic [31:0] status;
+  u_apb.wr(MDT_ADDR_IRQ_ENABLE, enable);
+  repeat (IRQ_SETTLE) @(negedge clk);
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, status);
+  if (irq !== ((status & enable) != 0))
+    dv_fail_late($sformatf("%s: irq %b with IRQ_STATUS %02h and IRQ_ENABLE %02h", why, irq, status,
+                           enable));
+endtask
+
+// FRAME_DONE, SHOT_TMO and AXI_ERR raised by frames with every cause masked,
+// then irq per enable bit and W1C of single bits
+task automatic case_irq_causes();
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  cfg = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.shots = 4;
+  configure(cfg);
+  ring_default(256);
+  u_apb.wr(MDT_ADDR_IRQ_ENABLE, 32'h0);
+  photons_default(cfg, 2.0, 5.0);
+  u_mem.err_next        = 2;
+  u_tdc.silent          = 16'h0100;
+  u_laser.no_last_ok    = 16'h0100;
+  u_contract.silent_ok  = 16'h0100;
+  expect_tmo            = 1;
+  start_run();
+  run_frames(2);
+  stop_and_drain();
+  final_checks(frames_checked);
+  if (irq !== 1'b0) dv_fail_late("irq high with IRQ_ENABLE 0 after the frames");
+
+  u_apb.rd(MDT_ADDR_STAT_TMO, v);
+  if (int'(v) != 4 * frames_checked)
+    dv_fail_late($sformatf("STAT_SHOT_TMO %0d, expected %0d", v, 4 * frames_checked));
+  u_apb.rd(MDT_ADDR_STAT_AXIERR, v);
+  if (v != 2) dv_fail_late($sformatf("STAT_AXI_ERR %0d after two SLVERR responses", v));
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  $display("IRQ_STATUS %02h after %0d frames with shot timeouts and two SLVERR", v, frames_checked);
+  if (v != 32'h25)
+    dv_fail_late($sformatf("IRQ_STATUS %02h, FRAME_DONE, SHOT_TMO and AXI_ERR (25) expected", v));
+
+  // each enable bit alone
+  for (int k = 0; k < 6; k++) spec_irq_level(32'h1 << k, $sformatf("IRQ_ENABLE bit %0d", k));
+  spec_irq_level(32'h3F, "IRQ_ENABLE 3F");
+
+  // W1C: zero, no strobes or the wrong byte change nothing, one bit clears
+  // only itself
+  begin
+    bit err;
+    u_apb.write(MDT_ADDR_IRQ_STATUS, 32'h3F, 4'h0, err);
+    if (err) dv_fail_late("PSLVERR on a W1C write with no strobes");
+    u_apb.write(MDT_ADDR_IRQ_STATUS, 32'h0000_003F, 4'b0010, err);
+    if (err) dv_fail_late("PSLVERR on a W1C write of byte 1 alone");
+    u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+    if (v != 32'h25)
+      dv_fail_late($sformatf("IRQ_STATUS %02h after W1C writes that select no cause bit", v));
+  end
+  u_apb.wr(MDT_ADDR_IRQ_STATUS, 32'h0);
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  if (v != 32'h25) dv_fail_late($sformatf("IRQ_STATUS %02h after a write of 0", v));
+  u_apb.wr(MDT_ADDR_IRQ_STATUS, 32'h1 << MDT_IRQ_SHOT_TMO);
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  if (v != 32'h21) dv_fail_late($sformatf("IRQ_STATUS %02h after clearing SHOT_TMO, 21 expected", v));
+  spec_irq_level(32'h1 << MDT_IRQ_SHOT_TMO, "SHOT_TMO cleared and enabled alone");
+  spec_irq_level(32'h3F, "FRAME_DONE and AXI_ERR pending");
+  u_apb.wr(MDT_ADDR_IRQ_STATUS, 32'h1 << MDT_IRQ_FRAME_DONE);
+  spec_irq_level(32'h1 << MDT_IRQ_AXI_ERR, "AXI_ERR alone pending");
+  u_apb.wr(MDT_ADDR_IRQ_STATUS, 32'h3F);
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  if (v != 0) dv_fail_late($sformatf("IRQ_STATUS %02h after a W1C write of 3F", v));
+  spec_irq_level(32'h3F, "every cause cleared");
+  if (irq !== 1'b0) dv_fail_late("irq high with every cause cleared");
+endtask
+
+// Every response DECERR, then every response EXOKAY: both are not OKAY, so
+// each raises AXI_ERR and counts, and the ring and FRAME_DONE go on as usual
+task automatic case_axi_resp(input logic [1:0] resp, input int frames);
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  cfg = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.shots = 6;
+  configure(cfg);
+  ring_default(32);
+  u_apb.wr(MDT_ADDR_IRQ_ENABLE, 32'h1 << MDT_IRQ_AXI_ERR);
+  u_mem.err_pct  = 100;
+  u_mem.err_resp = resp;
+  photons_default(cfg, 2.0, 5.0);
+  start_run();
+  run_frames(frames);
+  stop_and_drain();
+  final_checks(frames_checked);
+  $display("%0d bursts, %0d answered with BRESP %0d, %0d records read", u_mem.bursts,
+           u_mem.errors_sent, resp, ring_total);
+  if (u_mem.errors_sent != u_mem.bursts || ring_total <= 32)
+    dv_fail($sformatf("%0d of %0d bursts answered with errors, %0d records", u_mem.errors_sent,
+                      u_mem.bursts, ring_total));
+  u_apb.rd(MDT_ADDR_STAT_AXIERR, v);
+  if (int'(v) != u_mem.errors_sent)
+    dv_fail_late($sformatf("STAT_AXI_ERR %0d, %0d responses with BRESP %0d", v, u_mem.errors_sent,
+                           resp));
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  if (v != 32'h21)
+    dv_fail_late($sformatf("IRQ_STATUS %02h after BRESP %0d responses, 21 expected", v, resp));
+  if (irq !== 1'b1) dv_fail_late($sformatf("irq low with AXI_ERR pending and enabled"));
+endtask
+
+// Ring from 4 slots below a 4 KB boundary with an odd size, so that the
+// boundary and the ring end fall inside the bursts that the writer forms
+int spec_aw_multi = 0;
+int spec_aw_at_edge = 0;
+int spec_aw_to_edge = 0;
+bit spec_aw_watch = 0;
+
+always @(posedge clk)
+  if (spec_aw_watch && rst_n && awvalid === 1'b1 && awready === 1'b1) begin
+    if (awlen > 1) spec_aw_multi++;
+    if (awaddr == 32'h8000_1000) spec_aw_at_edge++;
+    if (awaddr + 8 * (32'(awlen) + 1) == 32'h8000_1000) spec_aw_to_edge++;
+  end
+
+task automatic case_ring_base_4k();
+  mdt_cfg_t cfg;
+  cfg = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.shots = 6;
+  configure(cfg);
+  ring_setup(32'h8000_0FC0, 37);
+  u_mem.aw_stall_pct = 30;
+  u_mem.w_stall_pct  = 30;
+  u_mem.b_delay_max  = 20;
+  u_lat.enforce      = 0;
+  photons_default(cfg, 3.0, 10.0);
+  spec_aw_watch = 1;
+  start_run();
+  run_frames(6);
+  stop_and_drain();
+  spec_aw_watch = 0;
+  final_checks(frames_checked);
+  $display("ring of 37 at 80000FC0: %0d records, %0d bursts of several records, %0d from and %0d to 80001000",
+           ring_total, spec_aw_multi, spec_aw_at_edge, spec_aw_to_edge);
+  if (ring_total < 2 * 37 || spec_aw_multi == 0 || spec_aw_at_edge == 0 || spec_aw_to_edge == 0)
+    dv_fail("ring did not wrap twice or no burst met the 4 KB boundary");
+endtask
+
+// STOP, drain and RUN within CFG_PERIOD of the last shot: the first shot of
+// the new run waits for the period. Then STOP and RUN inside a frame: the
+// frame goes on, its dither sequence is not reloaded, and the shots keep
+// their spacing, which the laser model checks on every fire.
+task automatic case_stop_run_period();
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  int last_fire, run_at, first_fire, fires;
+  cfg = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.shots  = 3;
+  cfg.period = 4000;
+  configure(cfg);
+  ring_quiet(256);
+  photons_default(cfg, 3.0, 10.0);
+  poll_cycles = 100;
+  start_run();
+  while (u_laser.fires == 0) @(negedge clk);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  stop_and_drain();
+  if (frames_checked != 1) dv_fail($sformatf("%0d frames after a STOP in frame 0", frames_checked));
+
+  last_fire = u_laser.last_fire;
+  fires     = u_laser.fires;
+  start_run();
+  run_at = u_laser.cycle;
+  if (run_at - last_fire >= int'(cfg.period))
+    dv_fail($sformatf("RUN %0d cycles after the last fire, not within CFG_PERIOD", run_at - last_fire));
+  while (u_laser.fires == fires) @(negedge clk);
+  first_fire = u_laser.last_fire;
+  $display("last fire %0d, RUN at %0d, first fire of the new run %0d: %0d cycles after the last",
+           last_fire, run_at, first_fire, first_fire - last_fire);
+  if (first_fire - last_fire < int'(cfg.period))
+    dv_fail_late($sformatf("first fire after RUN %0d cycles after the previous fire, CFG_PERIOD %0d",
+                           first_fire - last_fire, cfg.period));
+
+  // STOP and RUN after the first shot of frame 1
+  while (u_laser.fires < fires + 1) @(negedge clk);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  u_apb.rd(MDT_ADDR_STATUS, v);
+  if (v[MDT_STATUS_RUNNING] || !v[MDT_STATUS_BUSY])
+    dv_fail_late($sformatf("STATUS %08h after STOP inside a frame", v));
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_RUN);
+  u_apb.rd(MDT_ADDR_STATUS, v);
+  if (!v[MDT_STATUS_RUNNING]) dv_fail_late($sformatf("STATUS %08h after RUN inside a frame", v));
+  run_frames(2);
+  stop_and_drain();
+  final_checks(frames_checked);
+endtask
+
+// A disabled channel that never signals last-of-shot holds no shot and
+// times nothing out, a disabled channel with photons writes no record, and
+// STATUS shows the acquiring buffer of each frame
+task automatic spec_buffers(input int frame);
+  logic [31:0] v;
+  int mine, other;
+  u_apb.rd(MDT_ADDR_STATUS, v);
+  mine  = (frame % 2 == 0) ? v[MDT_STATUS_BUF0_LSB+:3] : v[MDT_STATUS_BUF1_LSB+:3];
+  other = (frame % 2 == 0) ? v[MDT_STATUS_BUF1_LSB+:3] : v[MDT_STATUS_BUF0_LSB+:3];
+  $display("STATUS %08h during the acquisition of frame %0d", v, frame);
+  if (!v[MDT_STATUS_RUNNING] || !v[MDT_STATUS_BUSY] || mine != MDT_BUF_ACQ ||
+      other == MDT_BUF_ACQ || other == MDT_BUF_DRAIN || (frame == 0 && other != MDT_BUF_FREE))
+    dv_fail_late($sformatf("STATUS %08h during the acquisition of frame %0d", v, frame));
+endtask
+
+task automatic case_chen_silent();
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  cfg = pulse_cfg(MDT_SIZE_512, 0);
+  cfg.shots  = 6;
+  cfg.chen   = 16'hFEF7;
+  configure(cfg);
+  ring_default(1024);
+  enable_irqs();
+  photons_default(cfg, 3.0, 10.0);
+  u_tdc.silent         = 16'h0100;
+  u_contract.silent_ok = 16'h0100;
+  period_exact         = 1;
+  start_run();
+  while (u_laser.fires < 2) @(negedge clk);
+  spec_buffers(0);
+  while (u_laser.fires < int'(cfg.shots) + 2) @(negedge clk);
+  spec_buffers(1);
+  run_frames(3);
+  stop_and_drain();
+  final_checks(frames_checked);
+  for (int c = 0; c < NC; c++) begin
+    if (cfg.chen[c]) continue;
+    u_apb.rd(MDT_ADDR_CH_RATE + 4 * c, v);
+    if (v != 0) dv_fail_late($sformatf("CH_RATE[%0d] %08h on a disabled channel", c, v));
+  end
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  if (v[MDT_IRQ_SHOT_TMO]) dv_fail_late($sformatf("IRQ_STATUS %02h, SHOT_TMO from a disabled channel", v));
+  check_irq(32'h3F);
+endtask
+
+// Write address held off, then write data, then responses 2,000 to 3,000
+// cycles late, which fill the eight outstanding writes. STATUS.BUSY must
+// stay high while a response is outstanding, and STAT_FRAMES must count the
+// frame record responses that have returned.
+bit spec_busy_watch = 0;
+int spec_busy_reads = 0;
+int spec_busy_seen = 0;
+int spec_frame_bursts[$];
+int spec_frame_answered = 0;
+int spec_burst_frames = 0;
+bit spec_frame_beat = 0;
+
+always @(posedge clk)
+  if (rst_n) begin
+    if (wvalid === 1'b1 && wready === 1'b1) begin
+      if (!spec_frame_beat && wdata[3:0] == MDT_REC_TYPE_FRAME) spec_burst_frames++;
+      spec_frame_beat = wlast ? 1'b0 : !spec_frame_beat;
+      if (wlast) begin
+        spec_frame_bursts.push_back(spec_burst_frames);
+        spec_burst_frames = 0;
+      end
+    end
+    if (bvalid === 1'b1 && bready === 1'b1 && spec_frame_bursts.size() > 0)
+      spec_frame_answered += spec_frame_bursts.pop_front();
+  end
+
+initial
+  forever begin
+    wait (spec_busy_watch);
+    while (spec_busy_watch) begin
+      logic [31:0] v, frames;
+      int pending_first, answered_first;
+      @(negedge clk);
+      pending_first = u_mem.outstanding;
+      u_apb.rd(MDT_ADDR_STATUS, v);
+      spec_busy_reads++;
+      if (pending_first > 0 && u_mem.outstanding > 0) begin
+        spec_busy_seen++;
+        if (!v[MDT_STATUS_BUSY])
+          dv_fail_late($sformatf("STATUS %08h with %0d writes outstanding", v, u_mem.outstanding));
+      end
+      answered_first = spec_frame_answered;
+      u_apb.rd(MDT_ADDR_STAT_FRAMES, frames);
+      if (int'(frames) < answered_first - 1 || int'(frames) > spec_frame_answered)
+        dv_fail_late($sformatf("STAT_FRAMES %0d with %0d to %0d frame record responses returned",
+                               frames, answered_first, spec_frame_answered));
+      repeat (37) @(negedge clk);
+    end
+  end
+
+int spec_aw_waits = 0;
+int spec_w_waits = 0;
+
+always @(posedge clk)
+  if (rst_n) begin
+    if (awvalid === 1'b1 && awready !== 1'b1) spec_aw_waits++;
+    if (wvalid === 1'b1 && wready !== 1'b1) spec_w_waits++;
+  end
+
+// Waits for the last shot of a frame, so that its records fall in the
+// next few thousand cycles
+task automatic spec_frame_end(input int shots);
+  int fires;
+  fires = u_laser.fires;
+  while (u_laser.fires == fires || u_laser.fires % shots != 0) @(negedge clk);
+endtask
+
+task automatic case_axi_stall_long();
+  mdt_cfg_t cfg;
+  int beats_before, bursts_before, waits_before;
+  cfg = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.shots = 10;
+  configure(cfg);
+  ring_default(1024);
+  photons_default(cfg, 3.0, 10.0);
+  start_run();
+  run_frames(1);
+
+  spec_frame_end(int'(cfg.shots));
+  u_mem.aw_stall_pct = 100;
+  u_mem.w_stall_pct  = 0;
+  bursts_before      = u_mem.bursts;
+  beats_before       = u_mem.beats_total;
+  waits_before       = spec_aw_waits;
+  repeat (5000) @(negedge clk);
+  $display("write address held off 5,000 cycles: waited %0d cycles, %0d bursts, %0d beats taken",
+           spec_aw_waits - waits_before, u_mem.bursts - bursts_before,
+           u_mem.beats_total - beats_before);
+  if (spec_aw_waits - waits_before < 1000) dv_fail("no write address waited in the stall");
+  u_mem.aw_stall_pct = 0;
+  run_frames(1);
+
+  spec_frame_end(int'(cfg.shots));
+  u_mem.w_stall_pct = 100;
+  bursts_before     = u_mem.bursts;
+  beats_before      = u_mem.beats_total;
+  waits_before      = spec_w_waits;
+  repeat (5000) @(negedge clk);
+  $display("write data held off 5,000 cycles: waited %0d cycles, %0d bursts, %0d beats taken",
+           spec_w_waits - waits_before, u_mem.bursts - bursts_before,
+           u_mem.beats_total - beats_before);
+  if (spec_w_waits - waits_before < 1000) dv_fail("no write data waited in the stall");
+  u_mem.w_stall_pct = 0;
+  run_frames(1);
+
+  u_mem.max_seen    = 0;
+  u_mem.b_delay_min = 2000;
+  u_mem.b_delay_max = 1000;
+  spec_busy_watch   = 1;
+  run_frames(2);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  stop_and_drain();
+  spec_busy_watch   = 0;
+  u_mem.b_delay_min = 0;
+  final_checks(frames_checked);
+  $display("late responses: at most %0d writes outstanding, BUSY read %0d times with a write outstanding",
+           u_mem.max_seen, spec_busy_seen);
+  if (spec_busy_seen == 0) dv_fail("STATUS never read with a write outstanding");
+endtask
+
+// Echo records as written to memory, from the first beat of each record
+int spec_echoes = 0;
+bit spec_second_beat = 0;
+
+always @(posedge clk)
+  if (rst_n && wvalid === 1'b1 && wready === 1'b1) begin
+    if (!spec_second_beat && wdata[3:0] == MDT_REC_TYPE_ECHO) spec_echoes++;
+    spec_second_beat = wlast ? 1'b0 : !spec_second_beat;
+  end
+
+// Template samples written sign-extended, -32,768 both ways
+task automatic case_tpl_signext();
+  mdt_cfg_t cfg;
+  int tpl[MDT_TPL_LEN];
+  int negatives, refused;
+  cfg = coded_low_cfg(MDT_SIZE_256, 0, 1, 100);
+  configure(cfg);
+  ring_default(1024);
+  enable_irqs();
+  tpl_make(tpl, 32, 12000, 0, 64'd5150);
+  negatives = 0;
+  for (int i = 0; i < 32 && negatives < 6; i++)
+    if (tpl[i] == 0) begin
+      tpl[i] = -32768;
+      negatives++;
+    end
+  tpl[40] = -1;
+  tpl[41] = -20000;
+  u_apb.wr(MDT_ADDR_TPL_INDEX, 0);
+  negatives = 0;
+  refused = 0;
+  for (int i = 0; i < MDT_TPL_LEN; i++) begin
+    logic [31:0] word;
+    bit err;
+    word = 32'(tpl[i]);
+    if (tpl[i] == -32768) begin
+      if (negatives % 2 == 0) word = 32'h0000_8000;
+      negatives++;
+    end
+    u_apb.write(MDT_ADDR_TPL_DATA, word, 4'hF, err);
+    if (err) refused++;
+  end
+  if (refused != 0) dv_fail_late($sformatf("%0d sign-extended TPL_DATA writes refused", refused));
+  $display("template: %0d samples of -32768, half written as 0x00008000", negatives);
+  if (negatives != 6) dv_fail($sformatf("template with %0d samples of -32768, 6 planned", negatives));
+  tpl_commit(tpl, next_frame);
+  photons_coded(cfg, tpl, 32, 6.0, 1.0);
+  start_run();
+  run_frames(2);
+  stop_and_drain();
+  final_checks(frames_checked);
+  $display("%0d echo records", spec_echoes);
+  if (spec_echoes == 0) dv_fail("no echo record, so the template is not seen in the records");
+  if (spec_jobs != 1)
+    dv_fail($sformatf("%0d template jobs required by the checked frames, 1 planned", spec_jobs));
+  check_irq(32'h3F);
+endtask
+
+// Smallest ring: one record fits, and the head wraps on every record. A
+// record that reaches the head of the record FIFO before firmware has read
+// the one in the ring is dropped, which is the fate of most frame records
+// here, so the case runs for a fixed time and counts the frames by their
+// fires.
+task automatic case_ring_min();
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  cfg = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.shots = 4;
+  cfg.chen  = 16'h0101;
+  configure(cfg);
+  ring_default(2);
+  allow_rec_drop = 1;
+  poll_cycles    = 30;
+  photons_default(cfg, 3.0, 10.0);
+  start_run();
+  repeat (500) begin
+    repeat (poll_cycles) @(negedge clk);
+    fw_poll();
+  end
+  stop_and_drain();
+  final_checks(frames_checked);
+  u_apb.rd(MDT_ADDR_STAT_RDROP, v);
+  $display("ring of 2: %0d records read, %0d dropped, %0d frame records dropped", ring_total, v,
+           frames_dropped);
+  if (ring_total < 6 || v == 0)
+    dv_fail($sformatf("%0d records through a ring of 2 and %0d dropped", ring_total, v));
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  if (frames_checked == 0 && v != (32'h1 << MDT_IRQ_REC_DROP))
+    dv_fail_late($sformatf("IRQ_STATUS %02h with every frame record dropped, REC_DROP alone expected",
+                           v));
+endtask
+
+// Channel 4 loses its last-of-shot on shot 4. Shot 4 times out, the
+// channel's next last-of-shot pays the debt, so shot 5 times out too, and
+// from shot 6 on the shots keep CFG_PERIOD again.
+localparam LOST_CHAN = 4;
+localparam LOST_SHOT = 4;
+
+task automatic case_tdc_lost_last();
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  int gap[3];
+  cfg = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.mode   = 3'b000;
+  cfg.shots  = 8;
+  cfg.period = 600;
+  configure(cfg);
+  ring_default(256);
+  enable_irqs();
+  u_tdc.clear_photons();
+  u_tdc.directed  = 1;
+  u_tdc.last_mode = 2;
+  u_tdc.range_lsb = 3000;
+  for (int s = 0; s < 4 * int'(cfg.shots); s++)
+    for (int c = 0; c < NC; c++) begin
+      if (c == LOST_CHAN && (s == LOST_SHOT || s == LOST_SHOT + 1)) continue;
+      for (int k = 0; k < 3; k++)
+        u_tdc.add_directed(s, c, int'(cfg.gate) + 2 * (20 + 9 * c) + 150 * k, 2);
+    end
+  u_laser.no_last_ok   = 16'h1 << LOST_CHAN;
+  u_contract.silent_ok = 16'h1 << LOST_CHAN;
+  expect_tmo           = 1;
+  start_run();
+
+  // silent for exactly one shot
+  while (u_laser.fires < LOST_SHOT) @(negedge clk);
+  repeat (100) @(negedge clk);
+  u_tdc.silent = 16'h1 << LOST_CHAN;
+  while (u_laser.fires < LOST_SHOT + 1) @(negedge clk);
+  repeat (100) @(negedge clk);
+  u_tdc.silent = '0;
+
+  run_frames(1);
+  expect_tmo = 0;
+  run_frames(2);
+  stop_and_drain();
+  expect_tmo = 1;
+  final_checks(frames_checked);
+  u_laser.no_last_ok   = '0;
+  u_contract.silent_ok = '0;
+
+  for (int i = 0; i < 3; i++)
+    gap[i] = int'(shot_by_id[LOST_SHOT+i+1].cycle) - int'(shot_by_id[LOST_SHOT+i].cycle);
+  $display("fire gaps after shots %0d, %0d and %0d: %0d, %0d and %0d cycles", LOST_SHOT,
+           LOST_SHOT + 1, LOST_SHOT + 2, gap[0], gap[1], gap[2]);
+  if (gap[0] < 1024 || gap[1] < 1024 || gap[2] != int'(cfg.period))
+    dv_fail_late($sformatf("fire gaps %0d, %0d and %0d, two timeouts of 1,024 and then %0d expected",
+                           gap[0], gap[1], gap[2], cfg.period));
+  u_apb.rd(MDT_ADDR_STAT_TMO, v);
+  if (v != 2) dv_fail_late($sformatf("STAT_SHOT_TMO %0d after one lost last-of-shot, 2 expected", v));
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  if (!v[MDT_IRQ_SHOT_TMO]) dv_fail_late($sformatf("IRQ_STATUS %02h without SHOT_TMO", v));
+  check_irq(32'h3F);
+endtask
+
+function automatic bit spec_case_known(input string name);
+  return name inside {"regs_spec", "irq_causes", "axi_decerr", "axi_exokay", "ring_base_4k",
+                      "stop_run_period", "chen_silent", "axi_stall_long", "tpl_signext",
+                      "ring_min", "tdc_lost_last"};
+endfunction
+
+task automatic spec_case_run(input string name);
+  case (name)
+    "regs_spec": case_regs_spec();
+    "irq_causes": case_irq_causes();
+    "axi_decerr": case_axi_resp(2'b11, 3);
+    "axi_exokay": case_axi_resp(2'b01, 3);
+    "ring_base_4k": case_ring_base_4k();
+    "stop_run_period": case_stop_run_period();
+    "chen_silent": case_chen_silent();
+    "axi_stall_long": case_axi_stall_long();
+    "tpl_signext": case_tpl_signext();
+    "ring_min": case_ring_min();
+    "tdc_lost_last": case_tdc_lost_last();
+    default: dv_fail({"no interface case ", name});
+  endcase
+endtask

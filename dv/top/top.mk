@@ -45,6 +45,8 @@ TOP_CASES := pulse_multi_2048 pulse_multi_512 pulse_first_2048 pulse_first_512 \
              coded_first_used_512 tpl_busy_1024 coded_stop_2048 pulse_first_2048_floor_off regs_limits \
              long_random regs_map reset_alone reset_traffic reset_first_cycle tdc_overflow \
              tdc_distinct_rate
+TOP_CASES += regs_spec irq_causes axi_decerr axi_exokay ring_base_4k stop_run_period \
+             chen_silent axi_stall_long tpl_signext ring_min tdc_lost_last
 TESTS += $(addprefix top.,$(TOP_CASES))
 
 # Latency on every frame of the cases with a memory that does not stall
