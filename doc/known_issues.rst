@@ -186,6 +186,25 @@ that are not failures of a stated target.
   stages without a reset hold random values, and the waiver rests on the
   lane using samples only when they are valid (Verification Plan, section
   8.5.2).
+- A ring that holds fewer records than one lane delivers in a burst drops
+  records however fast firmware reads, because a record that reaches the
+  head of the record FIFO while the ring is full is dropped and not held
+  (Interface Specification, section 8). In ``top.ring_min`` (RING_SIZE 2,
+  two channels, RING_HEAD read every 30 cycles) one record of each frame
+  reached the ring and every frame record was dropped, so no FRAME_DONE was
+  raised. This is the specified behaviour, and the specification gives no
+  smallest ring that keeps every record.
+- The following limits of the Interface Specification are not run at the
+  top level, because they need more cycles than a case can simulate in a
+  few minutes (about 1,000 cycles a second on the shared
+  machine): the shot ID wrap after 65,536 fires, the 16-bit frame number,
+  the saturation of the STAT_* counters at 2^32 - 1 and of the CH_RATE,
+  CH_OOG and frame record fields at 65,535. The outcomes of two requests
+  in one cycle (Interface Specification, section 12) are not forced by any
+  top-level case, and PPROT is driven nonzero only in ``top.regs_spec``.
+- The laser model stops checking the shot spacing at every RUN of the
+  top-level cases, so only ``top.stop_run_period`` checks that a RUN within
+  CFG_PERIOD of the last fire waits for the period.
 - A known failure passes only with the exact failure lines of its row, so
   a bench or model change that moves a listed figure, better or worse,
   makes the case fail until its row is updated.

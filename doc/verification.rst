@@ -136,10 +136,11 @@ PRDATA.
 -------------------------------
 
 The memory accepts write addresses and data independently, with random
-stalls on AWREADY and WREADY and a random delay before each response. It can
-answer SLVERR on the next bursts or at random, and it can offer the
-response of a burst abandoned by a reset, in reset and after it, until the
-block takes it or a number of edges has passed. It fails on any of the
+stalls on AWREADY and WREADY and a random delay, with a floor, before each
+response. It can answer SLVERR, DECERR or EXOKAY on the next bursts or at
+random, and it can offer the response of a burst abandoned by a reset, in
+reset and after it, until the block takes it or a number of edges has
+passed. It fails on any of the
 following: a transfer request in reset, AWSIZE other than 3, a burst other
 than INCR, AWID other than 0, more than 16 beats, an unaligned address, a 4
 KB crossing, a burst outside the ring or splitting a record, a wrong WLAST,
@@ -689,6 +690,102 @@ tdc_distinct_rate          PULSE, MULTI_EVENT, CFG_TDC_LAT 184, DITHER
                            and TDC_DROP and irq must be raised.
 ========================== =================================================
 
+The cases of the following table check what a driver or a system first
+relies on: reset values, refused writes, interrupt causes, the ring, the
+AXI responses, STOP and RUN, disabled channels and the template sample
+format. The other cases take register offsets and reset values from the
+register header that the RTL also includes, so a wrong constant there
+would pass them. These cases type in every offset and reset value from
+the Interface Specification, section 10 (CFG_SCALE_INV 0x180 and
+CFG_SCALE_XSP 11 from the Transforms datasheet, section 7). A result that
+differs from the specification is counted with ``dv_fail_late``, so the
+case runs to its end and prints each difference once. Every record is
+compared bit-exactly with the model, as in the other cases.
+
+========================== =================================================
+Case                       Scenario and checks
+========================== =================================================
+regs_spec                  Reset value of all 83 registers. Reads and
+                           writes (0x100 and 0x2) of all 941 undefined word
+                           offsets and of eight offsets that are not word
+                           aligned: PSLVERR and every register unchanged.
+                           TPL_DATA 0x00008000, 0xFFFF8000, 0x0000FFFF,
+                           0xFFFFFFFF and 0x00007FFF taken, 0xFFFF0000,
+                           0x00018000, 0xFFFF7FFF and 0x80000000 refused
+                           with TPL_INDEX kept, TPL_INDEX from 255 to 0.
+                           TPL_DATA and LOAD_TPL with PSTRB 0 change
+                           nothing. PPROT 7 is ignored. FIR_COEF byte
+                           writes legal only when the merged value is a
+                           sign extension. IRQ_STATUS writes with no cause,
+                           CMD 0 and STOP while idle without PSLVERR.
+                           RING_TAIL at RING_SIZE and RING_BASE bit 3
+                           refused, RING_TAIL zeroed by RING_BASE and by
+                           RING_SIZE writes. Every RW register set away from
+                           its reset value and a template loaded, then
+                           reset: every register at its reset value.
+irq_causes                 PULSE frames with IRQ_ENABLE 0, one channel
+                           without last-of-shot and two SLVERR responses:
+                           IRQ_STATUS exactly FRAME_DONE, SHOT_TMO and
+                           AXI_ERR with irq low, STAT_SHOT_TMO and
+                           STAT_AXI_ERR exact. With each enable bit alone
+                           irq equals its cause. W1C of 0, with PSTRB 0 or
+                           on byte 1 alone clears nothing, a W1C of one bit
+                           clears that bit alone, 0x3F clears every cause.
+axi_decerr, axi_exokay     Every burst answered with DECERR (axi_decerr) or
+                           EXOKAY (axi_exokay), ring of 32: every record
+                           read through RING_HEAD and bit-exact, STAT_FRAMES
+                           and FRAME_DONE on error responses, STAT_AXI_ERR
+                           equal to the bursts, IRQ_STATUS exactly
+                           FRAME_DONE and AXI_ERR, irq high.
+ring_base_4k               RING_BASE 0x80000FC0, four slots below a 4 KB
+                           boundary, RING_SIZE 37, AW and W stalls: every
+                           burst within the ring, whole records and no 4 KB
+                           crossing (memory checks), bursts ending and
+                           starting at the boundary seen, the ring wrapped
+                           at least twice.
+stop_run_period            CFG_PERIOD 4,000. STOP in frame 0, then RUN
+                           within CFG_PERIOD of its last fire: the first
+                           fire of the new run comes no earlier than
+                           CFG_PERIOD after the previous one. STOP and RUN
+                           inside a frame: RUNNING low and BUSY high after
+                           the STOP, RUNNING high after the RUN, the frame
+                           goes on with its shot spacing and its dither
+                           sequence not reloaded (laser model).
+chen_silent                CFG_CH_EN 0xFEF7. Channel 8 is disabled and
+                           never signals last-of-shot, channel 3 is
+                           disabled with photons: shots exactly CFG_PERIOD
+                           apart, no shot timeout, no record and CH_RATE 0
+                           for both. STATUS while frame 0 acquires: BUF0
+                           ACQ, BUF1 FREE. While frame 1 acquires: BUF1
+                           ACQ, BUF0 neither ACQ nor DRAIN. RUNNING and BUSY
+                           high in both.
+axi_stall_long             AWREADY held low for 5,000 cycles from the last
+                           shot of a frame, then WREADY, then responses
+                           delayed by 2,000 to 3,000 cycles, so that eight
+                           writes are outstanding: no record lost or
+                           changed. STATUS.BUSY high on every read with a
+                           write outstanding before and after it, and
+                           STAT_FRAMES within the frame record responses
+                           returned before and after its read.
+tpl_signext                CODED, 256 bins. A template with six samples of
+                           -32,768, half written as 0x00008000 and half as
+                           0xFFFF8000, and further negative samples written
+                           sign-extended: no write refused, echo records
+                           present, every record bit-exact.
+ring_min                   RING_SIZE 2, channels 0 and 8, firmware reads
+                           every 30 cycles: the head wraps on every record,
+                           the records read are bit-exact and in order,
+                           STAT_REC_DROP equals the records offered less
+                           those read. Every frame record finds the ring
+                           full and is dropped, so IRQ_STATUS must read
+                           REC_DROP alone.
+tdc_lost_last              Directed events, channel 4 silent on shot 4:
+                           shots 4 and 5 time out (fire gaps of at least
+                           1,024 cycles), shot 6 is followed CFG_PERIOD
+                           later, STAT_SHOT_TMO 2, SHOT_TMO in the record of
+                           frame 0 only, every record bit-exact.
+========================== =================================================
+
 Every case checks the control outputs (laser_fire, m_axi_awvalid,
 m_axi_wvalid, m_axi_bready, pready, pslverr, irq) on every edge in reset
 from the second one, where all must be low. On the third and fourth edge
@@ -908,6 +1005,47 @@ same with every seed, because the stimulus does not depend on the seed, and
 they equal those of sections 6.1 and known issue K8. No assertion fired and
 no record differed from the model in any of the 440 runs.
 
+The cases of the interface table were added later. The following table
+gives their results with seeds 1 and 2 (``make run-top.<case> SEEDS="1
+2"``, run two at a time through ``scripts/run_tests.sh`` on one bench
+build, RTL of commit 955dc2c). Both seeds gave the same figures. Wall is the
+simulator's wall time of seed 1 on a machine shared with layout runs (load
+average about 30 on 8 cores). irq_causes, axi_stall_long and
+stop_run_period were changed after that run (the W1C write of byte 1 alone,
+the floor of the response delay, a shorter period) and run again, and
+their rows give the second run.
+
+================= ======== ====== ==============================================
+Case              Result   Wall   Note
+================= ======== ====== ==============================================
+regs_spec         pass     84 s   941 undefined offsets refused, every register
+                                  at its reset value
+irq_causes        pass     73 s   IRQ_STATUS 0x25, irq per enable bit and W1C
+                                  as specified
+axi_decerr        pass     120 s  35 of 35 bursts answered DECERR, 102 records
+axi_exokay        pass     115 s  35 of 35 bursts answered EXOKAY, 102 records
+ring_base_4k      pass     188 s  204 records, 6 bursts ending and 6 starting at
+                                  the 4 KB boundary
+stop_run_period   pass     243 s  RUN 2,954 cycles after the last fire, first
+                                  fire of the new run 4,000 cycles after it
+chen_silent       pass     184 s  STATUS 0x111 in frame 0, 0x1411 in frame 1
+axi_stall_long    pass     214 s  eight writes outstanding, BUSY high on 283
+                                  reads with a write outstanding
+tpl_signext       pass     131 s  191 echo records
+ring_min          pass     79 s   8 records read, 17 dropped, every frame
+                                  record dropped
+tdc_lost_last     pass     139 s  fire gaps 1,025, 1,025 and 600 cycles
+================= ======== ====== ==============================================
+
+Each check of these cases was shown to fail once, on a scratch copy of the
+bench with one wrong expectation per case (CFG_PERIOD reset 1,001,
+IRQ_STATUS 0x27, IRQ_STATUS 0x01 after DECERR and after EXOKAY, the ring
+one slot higher in the memory, the first fire one cycle later, the
+acquiring buffer in DRAIN, BUSY low with a write outstanding, -32,768
+taken as 32,767 by the model, FRAME_DONE with every frame record dropped,
+one timeout for a lost last-of-shot). Every copy failed on its line with
+seed 1.
+
 6.2 Random initial state
 ------------------------
 
@@ -1023,6 +1161,16 @@ LOAD_TPL during the statistics scan and a template job  tpl_busy_1024        yes
 STOP with a CODED frame acquiring and its job running   coded_stop_2048      yes
 bin at 4,095 with AUTO set and no ASAT                  coded_mixed_2048     yes
 every armed shot used in the first segment, AUTO set    coded_first_used_512 yes
+reset value of every register, every undefined offset   regs_spec            yes
+each interrupt cause against its enable bit, W1C        irq_causes           yes
+DECERR and EXOKAY responses                             axi_decerr,          yes
+                                                        axi_exokay
+4 KB boundary and ring end inside the bursts            ring_base_4k         yes
+RUN within CFG_PERIOD of the last fire                  stop_run_period      yes
+disabled channel without last-of-shot                   chen_silent          yes
+AW, W and B held off for thousands of cycles            axi_stall_long       yes
+ring of 2 records                                       ring_min             yes
+one lost last-of-shot, two timed-out shots              tdc_lost_last        yes
 ======================================================= ==================== =======
 
 8 Coverage
@@ -1497,7 +1645,7 @@ lmodel     10    lane model (Lane Model Notes, section 2)
 lvm        6     ``mdt_lane`` against the lane model (Lane Model
                  Notes, section 3)
 dvself     11    models without the design (section 5)
-top        55    ``mdt_top`` (section 6)
+top        66    ``mdt_top`` (section 6)
 ========== ===== ==================================================
 
 The following table gives the usual commands.
