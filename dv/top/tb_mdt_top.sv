@@ -2115,6 +2115,14 @@ module tb_mdt_top;
 
   initial begin
     @(case_go);
+    if (spec_case_known(test_name)) begin
+      spec_case_run(test_name);
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
     if (!(test_name inside {
                             "pulse_multi_2048",
                             "pulse_multi_512",
@@ -2172,7 +2180,7 @@ module tb_mdt_top;
                             "tdc_overflow",
                             "tdc_distinct_rate",
                             "regs_back_to_back",
-                            "ring_write_frame_end"}))
+                            "ring_write_frame_end"}) && !spec_case_known(test_name))
       dv_fail({"unknown case ", test_name});
   end
 
