@@ -48,14 +48,16 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       cac5787). The RAM feedback stage of the inverse transform
       (``sdf_fiv_bf10``) misses hold at the fast corner by 0.051 ns in its
       first run, at a data input of its feedback macro, and meets every
-      other target. The runs of ``mdt_tdc``, ``mdt_fir``, ``mdt_pk``,
-      ``mdt_sch`` and ``mdt_xsp`` on the release RTL, of ``mdt_hst``, of the
-      remaining transform blocks (``sdf_fiv_bf6`` and the four twiddle
-      slots), the second run of ``sdf_fiv_bf10``, the fifth of ``mdt_wr``
-      (with the flop-input class of its inputs and a 0.6 ns hold margin) and
-      a run of ``mdt_pil`` on the release RTL were started on commit 955dc2c
-      and had not finished when these figures were written, so those units
-      have no figures from them. The peak unit has no size-dependent
+      other target. The runs of ``mdt_tdc`` and ``mdt_fir`` (commit
+      6a198d8) and of ``mdt_pk``, ``mdt_sch`` and ``mdt_xsp`` (commit
+      f921feb), whose RTL of these units is the release RTL, were taken up
+      again in detailed routing. The runs of ``mdt_hst``, of the remaining
+      transform blocks (``sdf_fiv_bf6`` and the four twiddle slots), the
+      second run of ``sdf_fiv_bf10``, the fifth of ``mdt_wr`` (with the
+      flop-input class of its inputs and a 0.6 ns hold margin) and a run of
+      ``mdt_pil`` on the release RTL were started on commit 955dc2c. None
+      of these had finished when these figures were written, so those
+      units have no figures from them. The peak unit has no size-dependent
       logic. The wires between the transform blocks are in no run. The
       block runs time every port against the unit budgets of 5 ns and 0 ns,
       which is pessimistic for the flop-to-flop paths that cross the blocks
