@@ -700,5 +700,14 @@ access analysis of the detailed router.
 
 Runs of ``mdt_tdc`` and ``mdt_fir`` (commit 6a198d8, whose RTL of these
 units is that of the release) and of ``mdt_pk``, ``mdt_sch`` and ``mdt_xsp``
-(commit f921feb, likewise) were ended in detailed routing, so they have no
-figures. Units not in the tables have not been laid out.
+(commit f921feb, likewise) were ended in detailed routing. The flow takes a
+run up again from its last finished step, so these five were continued
+from their global routing results. The pin access analysis of the
+detailed router alone took about two hours each with up to twelve other
+layout runs and the test runs on the eight cores, and the runs were still
+in the first iterations of detailed routing when these figures were
+written. On commit 955dc2c, ``mdt_hst``, ``sdf_fiv_bf6``, the four twiddle
+slots, the second run of ``sdf_fiv_bf10``, the fifth of ``mdt_wr`` and a
+run of ``mdt_pil`` on the release RTL were started and had not reached
+their final reports either. Units not in the table have no finished
+run.
