@@ -232,4 +232,29 @@ CR-19 The unit benches drew their stimulus from the testbench    Each case is se
       length of the case name, so cases of equal                 and the simulator seed; this found a fir    ``SEEDS="1 2"``
       name length had equal stimulus and the seed                bench tap draw above the 12-bit range,
       changed nothing                                            which was fixed
+CR-20 Checks that could not fail: the writer bench  testbench    Each phase of the writer bench needs        ``wr.wrap4k``, ``wr.random``, ``hst.sizes``, ``hst512.*``,
+      with no written record, the histogram bench's              written records, hst counts what the unit   ``pil.reset``, the script of ``make antecedents`` run by
+      nonzero-bin count from its own model,                      read, pil.reset fails on output during      section 8.6)
+      ``pil.reset`` checking its own queue, and the              reset, the range checks exist only for
+      RAM range assertions on power-of-two depths                other depths; a ``hst512`` bench elaborates
+                                                                 the size checks of ``mdt_hst_chk``
+CR-21 The top-level APB driver never issued         testbench    A back-to-back mode of the APB driver and   ``top.regs_back_to_back``, ``top.ring_write_frame_end``,
+      back-to-back transfers, and no check tied the              the bound checker ``mdt_top_chk``           ``dvself.apb``
+      writer's busy flag to the scheduler's                      (``a_wr_busy_under_sch``,
+                                                                 ``a_ring_write_idle``)
+CR-22 Register offsets and reset values at the top  testbench    Cases with values typed in from the         ``top.regs_spec``, ``top.irq_causes``, ``top.axi_decerr``,
+      level came from the header that the RTL                    Interface Specification and cases for       ``top.axi_exokay``, ``top.ring_base_4k``,
+      reads, and several interface rules had no                  interrupt causes, AXI error codes, the      ``top.stop_run_period``, ``top.chen_silent``,
+      top-level case                                             4 KB boundary, STOP and RUN spacing,        ``top.axi_stall_long``, ``top.tpl_signext``,
+                                                                 silent disabled channels, long stalls,      ``top.ring_min``, ``top.tdc_lost_last``
+                                                                 the smallest ring and a lost last-of-shot
+CR-23 ``make sta`` did not time the synchronized    timing       Recovery and removal from the reset         ``make sta``, ``make sta-selftest`` (part of ``make
+      reset, matched SRAM test-input waivers by pin              synchronizer on an ideal reset net,         check``), Synthesis and Timing, section 3
+      name alone, and traced no bus of a flop-input              waivers by lib cell and pin, every bit of
+      class                                                      a flop input traced through buffers and
+                                                                 inverters
+CR-24 The inputs of ``mdt_wr`` from flip-flops of   layout       A flop-input class with a 3.2 ns maximum    ``make sta`` (every class bit traced), ``make pnr`` of the
+      other units had the 0 ns minimum and 5 ns                  and 0.3 ns minimum, and a larger hold       RAM stages with the margin (met); the run of
+      maximum of a block port, which stacked hold                margin for units with SRAM data inputs      ``mdt_wr`` has not finished (known issue K6)
+      buffers on setup paths
 ===== ============================================= ============ =========================================== ==============================================================
