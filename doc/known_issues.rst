@@ -233,7 +233,7 @@ that are not failures of a stated target.
   RTL (commit cac5787) has run them with seeds 1 and 2 only.
 - The check run aims at half an hour. On an otherwise idle 8-core machine
   it took 26 minutes on commit 331ad69 and 32 minutes on commit de7554b,
-  which is above the aim. The run of commit 1205d3a took 41 minutes on a
-  machine shared with synthesis and layout runs, and no later run has been
-  timed on an idle machine.
+  which is above the aim. The runs of commits 1205d3a and 9ac81ef took 41
+  and 48 minutes on a machine shared with synthesis and layout runs, and no
+  later run has been timed on an idle machine.
 

@@ -1438,7 +1438,9 @@ failures stopped at their first failure without a coverage file and were
 left out, so the figures do not hold their stimulus. The run of commit
 1205d3a merged them with their matched failure lines (506 coverage files of
 253 cases) and gave 1,856 of 1,865 line points (99.5 %) and 1,227 of 1,230
-branch points (99.8 %).
+branch points (99.8 %). The run of commit 9ac81ef, with 23 more cases
+(hst512 and thirteen top-level cases), merged 552 coverage files of 276
+cases and gave the same totals.
 
 The point counts of the table (1,864 line and 1,220 branch points) belong
 to the RTL of commit 6e10f56. Fourteen RTL files changed before commit
@@ -1668,7 +1670,9 @@ A full run of ``make mutants`` on commit a3955d6 with two jobs
 waived (M16, proved) and 4 retired, with every baseline passing. The
 ``.ci/run`` of commit 1205d3a, on the release RTL with one more ``pk`` case
 and three more ``reg`` cases, also gave 30 killed and 1 waived. Its
-killing cases were not recorded. The following table gives the
+killing cases were not recorded. The ``.ci/run`` of commit 9ac81ef, with
+the compiler cache and the queue of section 8.5, gave 30 killed, 1 waived
+(M16, proved in 755 s) and 4 retired in 779 s. The following table gives the
 baseline of each unit, with its cases and times, and the killing cases.
 
 ====== ====== ========== ======== ==========================================
