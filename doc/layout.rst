@@ -698,6 +698,13 @@ They took about 80 minutes from synthesis to the start of detailed routing
 with three and four threads on the shared machine, most of it in the pin
 access analysis of the detailed router.
 
+The fifth run of ``mdt_wr`` (commit 955dc2c, with the flop-input class of
+section 3 on its inputs and the 0.6 ns hold margin of section 4) reached
+detailed routing. Its repair inserted 32 hold buffers after the clock tree
+and 66 after global routing, against 1,621 and 63 in the fourth run, and
+the worst setup slack after global routing was 0.02 ns against 0.06 ns
+(``5_global_route.rpt`` of each run). Its final figures are not yet known.
+
 Runs of ``mdt_tdc`` and ``mdt_fir`` (commit 6a198d8, whose RTL of these
 units is that of the release) and of ``mdt_pk``, ``mdt_sch`` and ``mdt_xsp``
 (commit f921feb, likewise) were ended in detailed routing. The flow takes a
