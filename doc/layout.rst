@@ -447,8 +447,9 @@ port-to-port paths, as are the paths of a control block from an input to
 an output port.
 
 The plan engine, the two control blocks, the flop feedback stage
-``sdf_ffw_bf6`` and the forward RAM stages ``sdf_ffw_bf9`` and
-``sdf_ffw_bf10`` meet every target (section 6). The first run of
+``sdf_ffw_bf6``, the forward RAM stages ``sdf_ffw_bf9`` and
+``sdf_ffw_bf10`` and the forward twiddle slot ``sdf_ffw_tw4`` meet every
+target (section 6). The first run of
 ``sdf_fiv_bf10`` misses hold at the fast corner by 0.051 ns. The other
 blocks have no finished run yet.
 
@@ -484,6 +485,7 @@ sdf_fiv_bf10 6a198d8  5,530      2 312,639 37.8  0.631 4.625  0.154 -0.051      
 mdt_wr       6a198d8 16,061      4 692,105 41.6 -0.144 4.283 -0.339 -0.180        0   0 missed
 sdf_ffw_bf9  955dc2c  5,203      2 190,327 41.5  0.706 4.579  0.922  0.250        0   0 met
 sdf_ffw_bf10 955dc2c  5,463      2 257,881 39.8  0.315 4.411  0.929  0.261        0   0 met
+sdf_ffw_tw4  955dc2c 14,901      0 178,092 38.2  0.905 1.686  0.716  0.139        0   0 met
 ============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
@@ -523,7 +525,10 @@ The flop feedback stage ``sdf_ffw_bf6`` and the forward RAM stages
 Their hold slack at the fast corner (0.250 and 0.261 ns) is set by the
 data inputs of their feedback macros. The runs took 138, 150 and 146
 minutes with two threads on a machine shared with other layout runs and
-the test runs.
+the test runs. The forward twiddle slot ``sdf_ffw_tw4`` met every target
+in its first run (commit 955dc2c), which took 256 minutes with two
+threads on the same machine, and detailed routing started from 7,555
+violations.
 
 The control blocks took 13 minutes (``sdf_fiv_ctl``) and 33 minutes
 (``sdf_ffw_ctl``) with two threads. Of their cells, 208 and 173 are hold
@@ -713,8 +718,8 @@ from their global routing results. The pin access analysis of the
 detailed router alone took about two hours each with up to twelve other
 layout runs and the test runs on the eight cores, and the runs were still
 in the first iterations of detailed routing when these figures were
-written. On commit 955dc2c, ``mdt_hst``, ``sdf_fiv_bf6``, the four twiddle
-slots, the second run of ``sdf_fiv_bf10``, the fifth of ``mdt_wr`` and a
-run of ``mdt_pil`` on the release RTL were started and had not reached
-their final reports either. Units not in the table have no finished
+written. On commit 955dc2c, ``mdt_hst``, ``sdf_fiv_bf6``, the other
+three twiddle slots, the second run of ``sdf_fiv_bf10``, the fifth of
+``mdt_wr`` and a run of ``mdt_pil`` on the release RTL were started and
+had not reached their final reports either. Units not in the table have no finished
 run.
