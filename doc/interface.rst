@@ -340,7 +340,10 @@ NOBG   no background segment was free of dead bins, so no threshold exists
 ====== =====================================================================
 
 ASAT is 0 in a NOTPL record, because the transforms of such a frame run on
-template spectrum RAM that no template job has written since reset.
+template spectrum RAM that no template job has written since reset. CLAMP
+is set in every NOBG record. A FIRST_PHOTON channel whose early shots
+reach CFG_SHOTS has a zero denominator from bin 0, so its record carries
+CLAMP and NOBG with no live bin.
 
 The following table gives the frame record.
 
