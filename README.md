@@ -16,7 +16,7 @@ filter or a coded template, reports up to four echoes per channel and writes
  lane: mdt_pil ─> mdt_fir ─> mdt_ffw ─> mdt_xsp ─> mdt_fiv ─> mdt_pk
 ```
 
-## Features
+## 1 Features
 
 - 16 TDC channels with gating, bin mapping (125 ps to 1 ns bins), first-photon
   or multi-event acquisition, 16-entry FIFOs and drop, rate and
@@ -43,7 +43,7 @@ filter or a coded template, reports up to four echoes per channel and writes
   two-port RAM, statistics and one level interrupt.
 - AXI4 64-bit write master with up to eight bursts outstanding.
 
-## Documents
+## 2 Documents
 
 The datasheet is in `doc/`: the interface specification (ports, contracts,
 register map, records, ring and interrupts), the microarchitecture, the
@@ -52,7 +52,7 @@ report, the verification plan with its coverage report, the lane model
 notes, one datasheet per unit group in `doc/units/`, the design review table
 and the known issues.
 
-## Building and testing
+## 3 Building and testing
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 OpenSTA with the IHP SG13G2 cell and SRAM views for the self-test of the
@@ -83,7 +83,7 @@ a mutant compiles little more than the C++ that its fault changes. On an
 otherwise idle 8-core machine, `.ci/run` on a fresh clone of
 commit 331ad69 took 26 minutes (1,550 s) and ended with 265 passed, 0
 failed. The aim is half an hour. The last run, on a fresh clone of commit
-9ac81ef (the release RTL of commit cac5787 with this round's testbench,
+9ac81ef (the release RTL of commit cac5787 with later testbench,
 timing-check and compiler-cache changes), shared the machine with up to
 fifteen layout runs, which were given the lowest scheduling priority a
 third of the way in. It took 48 minutes (2,907 s), of which the
@@ -93,6 +93,8 @@ with their matched failure lines and not counted. The compiler cache had
 702 hits and 819 misses. The last run on an otherwise idle machine, on
 commit de7554b, took 32 minutes (1,925 s) and ended with 279 passed, 0
 failed. Later commits change documents only.
+
+The following table lists the make targets.
 
 | Target | What it does |
 |---|---|
@@ -110,7 +112,7 @@ failed. Later commits change documents only.
 | `make ram-check` | the two-port and single-port SRAM macro wrappers (256x32) in Icarus with the PDK's SRAM models: writes and reads after reset, no two-port write lands in reset or in the first cycle after it, the single-port write of that cycle lands (part of `make check`; needs Icarus and the PDK's SRAM views, as `make lint` does) |
 | `make gls` | the netlist of `make synth` in Icarus with the IHP SG13G2 cell and SRAM models: reset from X, then one PULSE and one CODED frame against the reference model's records (outside CI, 35 to 47 minutes after `make synth` in the recorded runs) |
 
-## Measured results
+## 4 Measured results
 
 The following figures were measured by the named targets. Misses are
 listed in the known-issues document.
@@ -131,7 +133,7 @@ listed in the known-issues document.
 | Setup slack of register paths before placement, 80 MHz | 3 ns (margin before placement, Synthesis and Timing, section 3) | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns. Worst port path 1.552 ns (penable to pslverr). No untimed path apart from the waived SRAM test inputs (commit cac5787). With the checks and SDC of commit 955dc2c and later the same netlist keeps these slacks, passes the flop-input checks of `mdt_reg` and `mdt_wr` and meets recovery from the reset synchronizer by 11.806 ns (Synthesis and Timing, section 3.6) | `make sta` |
 | Layout at 80 MHz, slow and fast corners, separate minimum and maximum delays on every port | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Met: `mdt_seq`, `mdt_sch` (commit bfeea76), `mdt_pil` (f1eb69d), the plan engine block `sdf_plan` (915bd48), the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl` (4565536), `mdt_reg` (cac5787, the release RTL), the flop feedback stage `sdf_ffw_bf6`, the forward RAM stages `sdf_ffw_bf9` and `sdf_ffw_bf10` and the forward twiddle slot `sdf_ffw_tw4` (955dc2c, release RTL); worst setup 0.170 ns, worst hold 0.088 ns. The RTL of `mdt_sch` and `mdt_pil` has changed since their runs. Missed: `sdf_fiv_bf10` first run, hold -0.051 ns at the fast corner (6a198d8); `mdt_wr` fourth run, setup -0.144 ns, hold -0.339 ns slow and -0.180 ns fast, every net routed and no DRC violation (6a198d8, listed after two missed runs). No figures yet: `mdt_tdc`, `mdt_fir`, `mdt_pk`, `mdt_sch` and `mdt_xsp` on the release RTL, `mdt_hst`, `sdf_fiv_bf6` and three twiddle slots, runs still in detailed routing or earlier (Layout, section 6, known issue K6) | `make pnr`, `make pnr-report` |
 | Gate-level simulation, netlist of `make synth` | one top-level test passes, and started from X in Icarus every control output is known after reset | reset and both frames pass, every record bit-exact (netlist of commit cac5787, the release RTL, and also of commits 590c61c and ee5c25d) | `make gls` |
-| Check run, `make check` through `.ci/run` | aim of half an hour | 26 minutes (commit 331ad69) and 32 minutes (commit de7554b) on an otherwise idle 8-core machine. 41 minutes on commit 1205d3a and 48 minutes on commit 9ac81ef, on a machine shared with synthesis and layout runs | `.ci/run` |
+| Check run, `make check` through `.ci/run` | aim of half an hour | 26 minutes (commit 331ad69) and 32 minutes (commit de7554b) on an otherwise idle 8-core machine. 41 minutes on commit 1205d3a and 48 minutes on commit 9ac81ef, on a machine shared with synthesis and layout runs (known issue K10) | `.ci/run` |
 
 Known issues, including missed targets, are listed in the known-issues
 document in `doc/`.
