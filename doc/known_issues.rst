@@ -19,9 +19,10 @@ K3    The latency target is measured from the last accepted timestamp, so
       ``top.dark_tail_512``, seeds 3 to 6 on commit 590c61c, and seed 1 on
       commit 955dc2c, whose RTL is the release RTL). The figures of all
       four frames are the case's known-failure signature, which
-      ``.ci/run`` matched with seeds 1 and 2 on commit 1205d3a. No schedule
-      can complete a frame before its last shot. Frames whose last shot
-      takes an event stay within the target (``top.dark_last_512``).
+      ``.ci/run`` matched with seeds 1 and 2 on commits 1205d3a and
+      9ac81ef. No schedule can complete a frame before its last shot.
+      Frames whose last shot takes an event stay within the target
+      (``top.dark_last_512``).
 K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       time, because the full design (837,016 cells, 20.64 mm2 with the SRAM
       macros, commit cac5787) is far above what the flow routes in a few
@@ -77,7 +78,7 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       reaches 191 of 192 (99.5 %, ``coded_auto_1024_graded``, seeds 3 to 6
       on commit 590c61c). The figures and miss classes of the six failing
       cases are their known-failure signatures, which ``.ci/run`` matched
-      with seeds 1 and 2 on commit 1205d3a. The float
+      with seeds 1 and 2 on commits 1205d3a and 9ac81ef. The float
       check classes every miss against the error bound B of a correlation
       sample (Verification Plan, section 4). The classes (a, b, c) are 14, 0,
       0 in ``coded_2048``, 11, 0, 0 in ``coded_512``, 3, 0, 0 in
@@ -101,7 +102,8 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       has the same or nearly the same float64 height. Four of the eight
       cases miss the target, with the same figures for seeds 1 and 2 on
       commit fc552d5 (``make run-top.<case> SEEDS="1 2"``) and again in
-      ``.ci/run`` on commit 1205d3a, and every miss is of class (a):
+      ``.ci/run`` on commits 1205d3a and 9ac81ef, and every miss is of
+      class (a):
 
       - ``top.coded_zs_512_first``: 64 of 65 (98.46 %), classes 1, 0, 0
       - ``top.coded_zs_512_multi``: 179 of 181 (98.90 %), classes 2, 0, 0
@@ -118,10 +120,19 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       survives. The float check now counts a remover that the chain can
       take out of the candidates (Verification Plan, section 4).
 K9    The feedback delays of 32 and 64 samples of the transforms are still
-      flops. At 36 and 42 bits a sample they hold 1,152 to 2,688 bits, below
-      the RAM wrapper's 4,096-bit macro limit, and a RAM stage would add two
-      cycles of latency each. Moving them needs a smaller macro rule in the
-      wrapper and is not done.
+      flops in the release RTL (commit cac5787, Transforms Datasheet,
+      section 6). At 36 and 42 bits a sample they hold 1,152 to 2,688
+      bits, below the RAM wrapper's 4,096-bit macro limit, and a RAM stage
+      would add two cycles of latency each. Moving them needs a smaller macro rule in the
+      wrapper and is not done. The bit counts follow from the sample
+      widths, and no make target reports the area of these delays alone.
+K10   The check run misses its aim of half an hour. On an otherwise idle
+      8-core machine ``.ci/run`` (``make check``) took 26 minutes on commit
+      331ad69 (265 passed) and 32 minutes on commit de7554b (279 passed).
+      The suite has grown since (311 passed on commit 9ac81ef). The runs
+      of commits 1205d3a and 9ac81ef took 41 and 48 minutes on a machine
+      shared with synthesis and layout runs, and no later run has been
+      timed on an idle machine.
 ===== ======================================================================
 
 2 Limitations
@@ -232,9 +243,3 @@ that are not failures of a stated target.
 - The top-level cases last ran with seeds 3 to 10 of the random initial
   state on commit fc552d5 (Verification Plan, section 6.1). The release
   RTL (commit cac5787) has run them with seeds 1 and 2 only.
-- The check run aims at half an hour. On an otherwise idle 8-core machine
-  it took 26 minutes on commit 331ad69 and 32 minutes on commit de7554b,
-  which is above the aim. The runs of commits 1205d3a and 9ac81ef took 41
-  and 48 minutes on a machine shared with synthesis and layout runs, and no
-  later run has been timed on an idle machine.
-
