@@ -1407,9 +1407,9 @@ The following table gives the figures of ``make coverage-report`` after the
 instrumented runs of ``make check`` (every case of every bench with seeds 1
 and 2, 451 coverage files), measured by ``.ci/run`` on a fresh clone of
 commit 6e10f56. This is the last run whose merged report was read unit by
-unit. The totals in the README come from the later run of ``.ci/run`` on a
-fresh clone of commit 1205d3a, and its per-unit figures are not given
-here. A unit passes at 90 % of its line points and of its branch
+unit. The totals in the README come from the later runs of ``.ci/run`` on
+fresh clones of commits 1205d3a and 9ac81ef, whose per-unit figures are
+not given here. A unit passes at 90 % of its line points and of its branch
 points. The transforms (``mdt_ffw``, ``mdt_xsp``, ``mdt_fiv``, the
 ``mdt_sdf_*`` files and the twiddle tables) are in one row, and the peak
 detection files with ``mdt_sqrt`` in ``mdt_pk``.
@@ -1466,8 +1466,10 @@ every frame of dark_tail_512 (7,223 to 7,234 cycles). All eleven files
 were merged, giving 1,443 of 1,798 line points (80.3 %) and 1,179 of 1,228
 branch points (96.0 %).
 
-Every cover point of the test plan was hit in that run, and
-``dv/cover/known_misses.txt`` is empty. Five points had a count of 0 before
+Every cover point of the test plan was hit in the run of the table
+(commit 6e10f56), and ``dv/cover/known_misses.txt`` is empty. The reports
+of the runs of commits 1205d3a and 9ac81ef, which fail on a point not hit,
+passed. Five points had a count of 0 before
 the cases of section 6 from long_random on were added. The following table
 gives the case that reaches each of them and its count in the same run,
 merged over every case and both seeds.
@@ -1673,7 +1675,8 @@ and three more ``reg`` cases, also gave 30 killed and 1 waived. Its
 killing cases were not recorded. The ``.ci/run`` of commit 9ac81ef, with
 the compiler cache and the queue of section 8.5, gave 30 killed, 1 waived
 (M16, proved in 755 s) and 4 retired in 779 s. The following table gives the
-baseline of each unit, with its cases and times, and the killing cases.
+baseline of each unit in the run of commit a3955d6, with its cases and
+times, and the killing cases.
 
 ====== ====== ========== ======== ==========================================
 Unit   Cases  Build (s)  Run (s)  Killing cases
@@ -1694,7 +1697,7 @@ hst    10     52         7        hst.one_bin (M25), hst.alt_words (M26),
                                   hst.sweep (M27)
 ====== ====== ========== ======== ==========================================
 
-The run took 28 min 19 s. The script without the baseline took 18 min
+That run took 28 min 19 s. The script without the baseline took 18 min
 49 s for the 29 rows it ran, in a run right after on the same machine,
 whose load varied. Of the 3,378 s of job time of the new run the baselines
 took 893 s, of which 758 s were bench builds, the 30 mutants 2,272 s and
