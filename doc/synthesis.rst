@@ -236,7 +236,7 @@ index of ``mdt_sch_feed`` (which a Yosys equivalence check proves
 unchanged at 16 channels) and the 13-bit lag test of ``mdt_pk``. The other
 differences, up to 893 cells in ``mdt_sch``, therefore come from the
 mapping and not from the logic. The synthesis took 100 minutes on the
-shared machine. Section 3.5 gives the timing of this netlist.
+shared machine. Section 3.6 gives the timing of this netlist.
 
 3 Timing before Placement
 =========================
