@@ -139,7 +139,7 @@ of the same commit and are identical to those of commit bfeea76, so the
 change of section 4.1 leaves every result unchanged.
 
 ``make gls`` took 2,126 s of wall time in all (35 minutes), so it stays
-outside the per-landing CI. Icarus ran at about 5 cycles a second on
+outside CI. Icarus ran at about 5 cycles a second on
 this netlist after loading it.
 
 ``make gls`` on the netlist of commit ee5c25d (838,168 cells, with the
