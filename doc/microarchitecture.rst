@@ -63,7 +63,7 @@ snapshot bit of the sample it is working on at any time.
 
 Inside a lane the samples are valid-qualified with no back-pressure. Gaps
 are allowed anywhere. Every sample carries the side-band word
-``[MDT_SB_W-1:0]``.
+``[MDT_SB_W-1:0]``, whose fields are given in the following table.
 
 ============== ======= ======================================================
 Field          Bits    Meaning
