@@ -32,8 +32,8 @@ DR-4  Every bin after the Coates denominator        data         Clamp only the 
       reaches zero is clamped to full scale, which  corruption   zero with h > 0. Later bins are dead, left
       inflates the background and makes a phantom                out of the background, and no maximum
       echo                                                       touching them is reported
-DR-5  Circular correlation folds a return at bin 0  data         No CODED maximum is reported above lag      ``pk.coded_lag``
-      into lags near N, a false far point           corruption   N - L
+DR-5  Circular correlation folds a return at bin 0  data         No CODED maximum is reported above lag      ``pk.coded_lag``, ``pk.coded_plateau``, ``top.coded_mixed_2048``
+      into lags near N, a false far point           corruption   N - L                                       (channel 0 with every event on bin 0)
 DR-6  A latency hold on the last shot counts its    missed       Admission rule at the frame's first shot:   ``sch.backlog``, ``seq.admit``, ``top.dark_last_2048``, ``top.dark_last_512``
       own waiting time when that shot is dark       target       backlog at most (CFG_SHOTS - 1) x
                                                                  CFG_PERIOD
@@ -48,8 +48,9 @@ DR-10 The flush of 2(N - 1) leaves the FIR          hang,        Flush of 2(N - 
       look-ahead of the last PULSE channel in the   missed
       lane, so the frame record never comes after   target
       STOP
-DR-11 A mean of the smallest segments is inflated   missed       Lower median of the segment sums without    ``pil.bg``
-      by wide coded returns and hides a third echo  target       dead bins
+DR-11 A mean of the smallest segments is inflated   missed       Lower median of the segment sums without    ``pil.bg`` (median against the model with returns over 0 to 7
+      by wide coded returns and hides a third echo  target       dead bins                                   of 16 segments); no case runs two coded returns with a third
+                                                                                                             echo at SNR 10
 ===== ============================================= ============ =========================================== =============================================================================
 
 2 Further Findings
