@@ -863,6 +863,43 @@ tdc_lost_last              Directed events, channel 4 silent on shot 4:
                            frame 0 only, every record bit-exact.
 ========================== =================================================
 
+The enabled channels are dealt alternately to the two lanes (Interface
+Specification, section 9), so a CODED frame with one enabled channel gives
+lane 1 no channel. The cases of the following table run such a frame with
+the template job and then a CODED frame with channels 0 to 3 at the same N
+and CFG_SCALE_FWD.AUTO. That frame gets no template job (Interface
+Specification, section 6.1), so channels 1 and 3, which lane 1 processes,
+are correlated with the spectrum made in the first frame. Both run three frames of
+512 bins of 1 LSB, gate 200, 100 shots at CFG_PERIOD 64, MULTI_EVENT with
+DITHER and AUTO set, with a zero-sum template of 32 chips of +-8,000 and a
+coded echo of 3 photons a shot in every channel (half an echo, ambient
+light and foreign lidar as in the coded_zs cases). The run is continuous.
+The settings of each frame are written under CFG_LOCK while the frame
+before it acquires, and each frame is read from the ring while the next
+one still acquires, so that every frame is compared bit-exactly with the
+model under its own settings. Exactly one template job must be seen on
+STATUS.TPL_JOB and required by the stale-spectrum rule. In every CODED
+frame each enabled channel must have an echo record within 2 bins of its
+stronger echo, read from the ring memory after the run, and the case ends
+with an interrupt check. The float model is not run, because the few
+detections of five channel frames would turn a single selection miss of
+known issue K8 into a failure of the 99 % rule.
+
+========================== =================================================
+Case                       Scenario and checks
+========================== =================================================
+tpl_one_channel_a          Frame 0 CODED with CFG_CH_EN 0x0001 and the
+                           template job, frame 1 PULSE with 0x000F, frame 2
+                           CODED with 0x000F and no template job: every
+                           record bit-exact, channels 1 and 3 of frame 2
+                           at their echoes.
+tpl_one_channel_b          Frame 0 as above, frame 1 CODED with 0x000F and
+                           no template job, frame 2 PULSE, prepared in
+                           buffer 0 while frame 1 is processed: every
+                           record bit-exact, channels 1 and 3 of frame 1
+                           at their echoes.
+========================== =================================================
+
 Every case checks the control outputs (laser_fire, m_axi_awvalid,
 m_axi_wvalid, m_axi_bready, pready, pslverr, irq) on every edge in reset
 from the second one, where all must be low. On the third and fourth edge

@@ -2600,7 +2600,7 @@ endtask
 function automatic bit spec_case_known(input string name);
   return name inside {"regs_spec", "irq_causes", "axi_decerr", "axi_exokay", "ring_base_4k",
                       "stop_run_period", "chen_silent", "axi_stall_long", "tpl_signext",
-                      "ring_min", "tdc_lost_last"};
+                      "ring_min", "tdc_lost_last"} || tpl_one_case_known(name);
 endfunction
 
 task automatic spec_case_run(input string name);
@@ -2616,6 +2616,152 @@ task automatic spec_case_run(input string name);
     "tpl_signext": case_tpl_signext();
     "ring_min": case_ring_min();
     "tdc_lost_last": case_tdc_lost_last();
-    default: dv_fail({"no interface case ", name});
+    default:
+    if (tpl_one_case_known(name)) tpl_one_case_run(name);
+    else dv_fail({"no interface case ", name});
+  endcase
+endtask
+
+// ============================================================================
+// Template job of a CODED frame with one enabled channel
+// ============================================================================
+// Frame 0 is CODED with channel 0 alone and carries the template job, so
+// lane 1 gets the template job and no channel. Frames 1 and 2 enable
+// channels 0 to 3, which puts channels 1 and 3 on lane 1, and the CODED one
+// of them has the N and AUTO of frame 0, so it gets no template job and
+// uses the spectrum that frame 0's job stored. The settings of a frame are
+// written while the frame before it acquires, after that frame's
+// preparation. A frame is read from the ring only while the frame after it
+// still acquires, so the ring never holds the next frame's records, and
+// every frame is checked against the model with its own settings.
+localparam TPL_ONE_SHOTS = 100;
+localparam TPL_ONE_TOL = 2;
+
+task automatic tpl_one_fires(input int count);
+  while (u_laser.fires < count) @(negedge clk);
+endtask
+
+// New settings under CFG_LOCK, written before shot `limit` of the frame
+// that acquires
+task automatic tpl_one_write(input mdt_cfg_t now, input mdt_cfg_t next, input int limit);
+  bfm_blend(now, next);
+  u_apb.wr(MDT_ADDR_CFG_LOCK, 1);
+  if (next.mode != now.mode) u_apb.wr(MDT_ADDR_CFG_MODE, next.mode);
+  if (next.chen != now.chen) u_apb.wr(MDT_ADDR_CFG_CH_EN, next.chen);
+  u_apb.wr(MDT_ADDR_CFG_LOCK, 0);
+  $display("CFG_MODE %0d and CFG_CH_EN %04h written at shot %0d", next.mode, next.chen,
+           u_laser.fires);
+  if (u_laser.fires >= limit)
+    dv_fail($sformatf("settings written at shot %0d, after the next preparation", u_laser.fires));
+endtask
+
+// Ring read until frame `frame` is checked, each read before the last shot
+// of the frame after it
+task automatic tpl_one_check(input int frame, input int limit);
+  while (frames_checked < frame + 1) begin
+    repeat (poll_cycles) @(negedge clk);
+    if (u_laser.fires >= limit)
+      dv_fail($sformatf("frame %0d unchecked at shot %0d", frame, u_laser.fires));
+    fw_poll();
+  end
+  if (frames_checked != frame + 1)
+    dv_fail($sformatf("%0d frames checked, frame %0d expected last", frames_checked, frame));
+endtask
+
+// Echo records of a frame near the stronger echo of each enabled channel,
+// taken from the ring memory after the run
+task automatic tpl_one_ranges(input int frame, input mdt_cfg_t cfg);
+  int rank;
+  if (ring_total >= ring_size_q)
+    dv_fail($sformatf("%0d records through a ring of %0d, slots overwritten", ring_total,
+                      ring_size_q));
+  rank = 0;
+  for (int c = 0; c < NC; c++) begin
+    real lag;
+    string seen;
+    bit found;
+    if (!cfg.chen[c]) continue;
+    lag   = real'(u_tdc.echo_pos[c][0] - int'(cfg.gate)) / real'(cfg_binw_lsb(cfg));
+    seen  = "";
+    found = 0;
+    for (int slot = 0; slot < ring_total; slot++) begin
+      logic [127:0] rec;
+      real at;
+      rec[63:0]   = u_mem.peek(ring_base_q + 32'(slot) * 16);
+      rec[127:64] = u_mem.peek(ring_base_q + 32'(slot) * 16 + 8);
+      if (rec_type(rec) != MDT_REC_TYPE_ECHO || rec_frame(rec) != frame || rec_chan(rec) != c)
+        continue;
+      at   = real'(rec_range(rec)) / 256.0;
+      seen = {seen, $sformatf(" %0.2f", at)};
+      if (at >= lag - TPL_ONE_TOL && at <= lag + TPL_ONE_TOL) found = 1;
+    end
+    $display("frame %0d ch%0d lane %0d: echo at %0.1f bins, records at%s", frame, c, rank % 2,
+             lag, (seen == "") ? " none" : seen);
+    if (!found)
+      dv_fail_late($sformatf("frame %0d ch%0d (lane %0d): no echo record within %0d bins of %0.1f",
+                             frame, c, rank % 2, TPL_ONE_TOL, lag));
+    rank++;
+  end
+endtask
+
+// second_coded set: CODED, CODED, PULSE (case b), else CODED, PULSE, CODED
+task automatic case_tpl_one_channel(input bit second_coded);
+  mdt_cfg_t cfg[3];
+  int tpl[MDT_TPL_LEN];
+  int shots;
+  shots = TPL_ONE_SHOTS;
+  cfg[0] = coded_low_cfg(MDT_SIZE_512, 0, 1, shots);
+  cfg[0].chen = 16'h0001;
+  cfg[1] = cfg[0];
+  cfg[1].chen = 16'h000F;
+  cfg[1].mode[MDT_MODE_CODED] = second_coded;
+  cfg[2] = cfg[1];
+  cfg[2].mode[MDT_MODE_CODED] = !second_coded;
+  configure(cfg[0]);
+  ring_default(1024);
+  enable_irqs();
+  tpl_balanced(tpl, 32, 8000, 64'd4512);
+  load_template(tpl);
+  photons_coded(cfg[0], tpl, 32, 3.0, 2.0);
+  wait_tpl_job(0);
+  job_watch = 1;
+  start_run();
+
+  // settings of frames 1 and 2, each written in the frame before
+  tpl_one_fires(1);
+  tpl_one_write(cfg[0], cfg[1], shots);
+  tpl_one_fires(shots + 1);
+  tpl_one_write(cfg[1], cfg[2], 2 * shots);
+
+  // frame 0 read while frame 1 acquires, frame 1 while frame 2 acquires
+  tpl_one_check(0, 2 * shots);
+  cfg_now = cfg[1];
+  tpl_one_fires(2 * shots + 1);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  tpl_one_check(1, 3 * shots);
+  cfg_now = cfg[2];
+  bfm_follow(cfg[2]);
+  stop_and_drain();
+  final_checks(frames_checked);
+  if (frames_checked != 3) dv_fail($sformatf("%0d frames, 3 planned", frames_checked));
+  job_watch = 0;
+  repeat (8) @(negedge clk);
+  $display("template jobs: %0d seen on STATUS.TPL_JOB, %0d by the stale-spectrum rule", job_edges,
+           spec_jobs);
+  if (spec_jobs != 1 || job_edges != 1)
+    dv_fail($sformatf("%0d template jobs seen and %0d required, 1 planned", job_edges, spec_jobs));
+  for (int f = 0; f < 3; f++) if (cfg_coded(cfg[f])) tpl_one_ranges(f, cfg[f]);
+  check_irq(32'h3F);
+endtask
+
+function automatic bit tpl_one_case_known(input string name);
+  return name inside {"tpl_one_channel_a", "tpl_one_channel_b"};
+endfunction
+
+task automatic tpl_one_case_run(input string name);
+  case (name)
+    "tpl_one_channel_a": case_tpl_one_channel(0);
+    "tpl_one_channel_b": case_tpl_one_channel(1);
+    default: dv_fail({"no one-channel template case ", name});
   endcase
 endtask
