@@ -81,7 +81,9 @@ samples: the 256 committed template samples (signed 16 bit) followed by
 zeros. A flush job is 2(N-1) + 16 zero samples. Each stage loads its
 frame settings from the snapshot slot named by the sample with ``first``
 set, and the flush that ends every frame's work in a lane guarantees that
-no older sample is still inside a stage when the settings change.
+no older sample is still inside a stage when the settings change. A lane
+with no channel in a frame that has a template job gets that flush as
+well, right behind the template job.
 
 ``asat`` is set by a stage that saturates while producing a sample and is
 passed on by every later stage (in a butterfly, the OR of both operands).

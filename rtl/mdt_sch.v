@@ -186,6 +186,7 @@ module mdt_sch (
   reg sch_prep_s3;
   reg sch_limit_valid_r;
   reg sch_need_tpl_s1;
+  reg sch_need_tpl_s2;
   reg sch_no_template_r;
 
   reg sch_tpl_stale_r;
@@ -229,6 +230,7 @@ module mdt_sch (
       sch_prep_s2       <= 1'b0;
       sch_prep_s3       <= 1'b0;
       sch_need_tpl_s1   <= 1'b0;
+      sch_need_tpl_s2   <= 1'b0;
       sch_no_template_r <= 1'b0;
       sch_tpl_stale_r   <= 1'b1;
       sch_tpl_size_r    <= {MDT_SIZE_W{1'b0}};
@@ -240,6 +242,7 @@ module mdt_sch (
       sch_prep_s2       <= sch_prep_s1;
       sch_prep_s3       <= sch_prep_s2;
       sch_need_tpl_s1   <= sch_prep_go && sch_sel_need_tpl;
+      sch_need_tpl_s2   <= sch_need_tpl_s1;
       sch_no_template_r <= sch_prep_go && sch_sel_notpl;
 
       if (sch_prep_go) begin
@@ -319,8 +322,8 @@ module mdt_sch (
     for (l = 0; l < NL; l = l + 1) begin
       sch_pop_sum = sch_pop_total + (LANES_M1 - l[NCH_W-1:0]);
       sch_pop_s2[l] = sch_pop_sum >> LANE_W;
-      sch_amount_s2[l] = lane_amount(sch_pop_s2[l], sch_prep_size, 1'b0);
-      sch_amount_m1_s2[l] = lane_amount(sch_pop_s2[l], sch_prep_size, 1'b1);
+      sch_amount_s2[l] = lane_amount(sch_pop_s2[l], sch_prep_size, sch_need_tpl_s2, 1'b0);
+      sch_amount_m1_s2[l] = lane_amount(sch_pop_s2[l], sch_prep_size, sch_need_tpl_s2, 1'b1);
     end
   end
 
@@ -355,15 +358,17 @@ module mdt_sch (
     end
   endfunction
 
-  // Lane amount (nch + 2) x N + 14 for a lane with channels, else zero
+  // Lane amount (nch + 2) x N + 14 for a lane with channels or with the
+  // flush of a template job, else zero
   function [BACKLOG_W-1:0] lane_amount;
     input [NCH_W-1:0] nch;
     input [MDT_SIZE_W-1:0] size;
+    input tpl_flush;
     input minus_one;
     reg [BACKLOG_W-1:0] product;
     begin
       product = {{(BACKLOG_W - NCH_W) {1'b0}}, nch + TWO_JOBS} << {2'b10, size};
-      if (nch == {NCH_W{1'b0}}) lane_amount = minus_one ? {BACKLOG_W{1'b1}} : {BACKLOG_W{1'b0}};
+      if ((nch == {NCH_W{1'b0}}) && !tpl_flush) lane_amount = minus_one ? {BACKLOG_W{1'b1}} : {BACKLOG_W{1'b0}};
       else lane_amount = product | (minus_one ? FLUSH_TAIL_M1 : FLUSH_TAIL);
     end
   endfunction

@@ -97,6 +97,7 @@ module mdt_sch_feed (
   reg [MDT_ACC_W-1:0] feed_accepted_job;
   reg [FLUSH_W-1:0] feed_flush_count;
   reg feed_flush_first;
+  reg feed_tpl_owed;
 
   // --------------------------------------------------------------------------
   // Next channel of the frame: lowest remaining, by prefix OR
@@ -125,6 +126,13 @@ module mdt_sch_feed (
   // Flush of 2(N-1) + 16 samples, counted down to zero
   wire [FLUSH_W-1:0] feed_two_n = {{(FLUSH_W - 2) {1'b0}}, 2'b10} << {2'b10, feed_size};
   wire [FLUSH_W-1:0] feed_flush_len_m1 = feed_two_n + FLUSH_TAIL_M1;
+  wire [FLUSH_W-1:0] feed_item_two_n = {{(FLUSH_W - 2) {1'b0}}, 2'b10} << {2'b10, feed_item_size};
+  wire [FLUSH_W-1:0] feed_item_flush_len_m1 = feed_item_two_n + FLUSH_TAIL_M1;
+
+  // A lane with no channel still flushes a template job fed to it, because
+  // the template samples would otherwise wait in the transform for the next
+  // job and leave it with that job's settings
+  wire feed_item_empty = feed_item_valid && !feed_item_tpl && (feed_item_mask == {NC{1'b0}});
 
   assign sch_rd_start = feed_start;
   assign sch_rd_chan = feed_lowest;
@@ -137,7 +145,7 @@ module mdt_sch_feed (
   always @(*) begin
     feed_item_done = 1'b0;
     case (feed_state)
-      ST_IDLE: feed_item_done = feed_item_valid && !feed_item_tpl && (feed_item_mask == {NC{1'b0}});
+      ST_IDLE: feed_item_done = feed_item_empty && !feed_tpl_owed;
       ST_FLUSH: feed_item_done = (feed_flush_count == {FLUSH_W{1'b0}});
       ST_TPL: feed_item_done = feed_tpl_valid && feed_tpl_last;
       default: feed_item_done = 1'b0;
@@ -159,6 +167,7 @@ module mdt_sch_feed (
       feed_accepted_job  <= {MDT_ACC_W{1'b0}};
       feed_flush_count   <= {FLUSH_W{1'b0}};
       feed_flush_first   <= 1'b0;
+      feed_tpl_owed      <= 1'b0;
     end else begin
       if (feed_start) begin
         feed_remaining     <= feed_remaining & ~feed_onehot;
@@ -175,10 +184,18 @@ module mdt_sch_feed (
           if (feed_item_valid && feed_item_tpl && feed_tpl_go) begin
             feed_buf   <= feed_item_buf;
             feed_state <= ST_TPL;
+          end else if (feed_item_empty && feed_tpl_owed) begin
+            feed_buf         <= feed_item_buf;
+            feed_size        <= feed_item_size;
+            feed_flush_count <= feed_item_flush_len_m1;
+            feed_flush_first <= 1'b1;
+            feed_tpl_owed    <= 1'b0;
+            feed_state       <= ST_FLUSH;
           end else if (feed_item_valid && !feed_item_tpl && (feed_item_mask != {NC{1'b0}})) begin
             feed_remaining <= feed_item_mask;
             feed_buf       <= feed_item_buf;
             feed_size      <= feed_item_size;
+            feed_tpl_owed  <= 1'b0;
             feed_state     <= ST_START;
           end
         end
@@ -196,7 +213,10 @@ module mdt_sch_feed (
           if (feed_flush_count == {FLUSH_W{1'b0}}) feed_state <= ST_IDLE;
         end
         ST_TPL: begin
-          if (feed_tpl_valid && feed_tpl_last) feed_state <= ST_IDLE;
+          if (feed_tpl_valid && feed_tpl_last) begin
+            feed_tpl_owed <= 1'b1;
+            feed_state    <= ST_IDLE;
+          end
         end
         default:  feed_state <= ST_IDLE;
       endcase

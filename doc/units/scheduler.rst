@@ -134,6 +134,8 @@ the channels dealt to the lane.
 Job                 Amount per lane
 =================== ===========================================
 frame, n > 0        n N + 2(N - 1) + 16 = (n + 2) N + 14
+frame, n = 0, with  2(N - 1) + 16 = 2 N + 14 (the flush of the
+template job        template job)
 frame, n = 0        0 (no channel, no flush)
 template            N, on both lanes
 =================== ===========================================
@@ -164,8 +166,9 @@ odd channel of an odd count. The following table gives the feeder states.
 ======= =================================================================
 State   Action
 ======= =================================================================
-IDLE    takes the head entry, skips a frame with no channel for the lane,
-        waits for the other lane at a template entry
+IDLE    takes the head entry, skips a frame with no channel for the lane
+        unless a template job came before it, flushes that template
+        job instead, waits for the other lane at a template entry
 START   issues the readout of the lowest channel of the mask
 DATA    relays ``hst_rd_count`` zero-extended to 16 bits, one register
         late, and issues the next readout in the cycle of ``hst_rd_last``
@@ -257,30 +260,32 @@ specification predicts every snapshot, every lane sample with its
 side-band, the buffer state in every cycle, admission against the modelled
 backlog, and every frame record. The following table lists the cases.
 
-============== ==============================================================
-Case           Content
-============== ==============================================================
-pingpong       12 frames, buffer states checked, every state visited
-lock           CFG_LOCK over a mode, 16 FIR taps, size and bin width change
-               crossing frame boundaries, every frame all-old or all-new
-tpl_rules      one frame per step through the attach rules, including AUTO
-               set and cleared, the mask changed with AUTO clear (job) and
-               with AUTO set (no job), N changed under AUTO, and peak
-               settings that do not matter
-tpl_scan       template jobs held behind the scan after LOAD_TPL for
-               random, all -32,768 and all-zero templates, loads refused
-               during a job and during the scan
-short_coded    CODED frames with CFG_SHOTS 10 and 1 and a template job each
-backlog        acquisition much shorter than processing
-stop_mid       STOP during acquisition and during processing
-run_sweep      RUN during the sweep, STOP cancelling it
-flush_order    all four sizes, random channel masks
-odd_channels   one, three and five channels, lane 1 empty
-reset_mid      resets during a template read, an acquisition and a lane feed
-random         random settings (AUTO and CFG_PK_MIN included), loads,
-               locks, STOP and RUN, shot timeouts
-slow_ends      late ``seq_shots_done`` and late ``hst_rd_done``
-============== ==============================================================
+=============== ==============================================================
+Case            Content
+=============== ==============================================================
+pingpong        12 frames, buffer states checked, every state visited
+lock            CFG_LOCK over a mode, 16 FIR taps, size and bin width change
+                crossing frame boundaries, every frame all-old or all-new
+tpl_rules       one frame per step through the attach rules, including AUTO
+                set and cleared, the mask changed with AUTO clear (job) and
+                with AUTO set (no job), N changed under AUTO, and peak
+                settings that do not matter
+tpl_scan        template jobs held behind the scan after LOAD_TPL for
+                random, all -32,768 and all-zero templates, loads refused
+                during a job and during the scan
+short_coded     CODED frames with CFG_SHOTS 10 and 1 and a template job each
+backlog         acquisition much shorter than processing
+stop_mid        STOP during acquisition and during processing
+run_sweep       RUN during the sweep, STOP cancelling it
+flush_order     all four sizes, random channel masks
+odd_channels    one, three and five channels, lane 1 empty
+tpl_one_channel CODED frames with one channel and a template job, the
+                flush of lane 1 behind it, one-channel frames at new N
+reset_mid       resets during a template read, an acquisition and a lane feed
+random          random settings (AUTO and CFG_PK_MIN included), loads,
+                locks, STOP and RUN, shot timeouts
+slow_ends       late ``seq_shots_done`` and late ``hst_rd_done``
+=============== ==============================================================
 
 The model checks ``sch_lane_info`` with the first sample of every job. Its
 accepted counts are random 23-bit values, zero and 2^23 - 1 written at
@@ -295,7 +300,8 @@ acquiring at a time, starts only on a FREE and admitted buffer, readouts
 only of a PROC buffer, unchanged snapshot slots while owned or pending,
 joint template samples on every lane, no template job started during the
 scan, template read data taken exactly in the second cycle after its
-request, the job information of flush, template and data jobs, no backlog
+request, the job information of flush, template and data jobs, a job of
+the template's frame after every template job on a lane, no backlog
 underflow, queue bound, and the frame record after all channel records of
 its frame. It takes NUM_LANES, the snapshot width and the job information
 width as parameters. It elaborates with three and four lanes (Verilator

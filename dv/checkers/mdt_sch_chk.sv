@@ -219,6 +219,31 @@ module mdt_sch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (lane_tpl == '0) || (&lane_tpl))
   else $error("template samples not fed jointly to every lane");
 
+  // The job after a template job on a lane belongs to the template's frame,
+  // so no template sample waits in the transforms for another frame's job
+  for (genvar l = 0; l < NL; l++) begin : g_tpl_follow
+    wire [9:0] sb = lane_sb[l*10+:10];
+    wire [1:0] job = sb[MDT_SB_JOB_LSB+:2];
+    logic after_tpl;
+    logic tpl_buf;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        after_tpl <= 1'b0;
+        tpl_buf   <= 1'b0;
+      end else if (lane_valid[l]) begin
+        after_tpl <= (job == MDT_JOB_TPL);
+        if (job == MDT_JOB_TPL) tpl_buf <= sb[MDT_SB_SNAP];
+      end
+    end
+
+    a_tpl_followed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lane_valid[l] && sb[MDT_SB_FIRST] && after_tpl) |->
+        ((job != MDT_JOB_TPL) && (sb[MDT_SB_SNAP] == tpl_buf)))
+    else $error("TEST FAILED: lane %0d: job after a template job is not of the template's frame", l);
+  end
+
   logic tpl_job_prev;
   logic tpl_scan_prev;
 

@@ -909,7 +909,7 @@ module tb_sch;
         if (rank % NL == l) expect_q[l].push_back(make_job(MDT_JOB_DATA, m_frame_no, b, c, n));
         rank++;
       end
-      if (fr.nch[l] > 0)
+      if (fr.nch[l] > 0 || fr.tpl)
         expect_q[l].push_back(make_job(MDT_JOB_FLUSH, m_frame_no, b, 0, 2 * (n - 1) + 16));
     end
 
@@ -1633,6 +1633,50 @@ module tb_sch;
     wait_idle();
   endtask
 
+  // One channel in CODED frames: the empty lane flushes its template job
+  task automatic test_tpl_one_channel();
+    int flush0;
+    int flush1;
+    int jobs;
+    default_config();
+    set_shots(2);
+    set_period(64);
+    set_mode(3'b001);
+    set_size(512);
+    set_chen(16'h0001);
+    load_template(21);
+    flush0 = count_flush[0];
+    flush1 = count_flush[1];
+    jobs = count_tpl_jobs;
+    single_frame();
+    expect_equal("template jobs, one channel", count_tpl_jobs - jobs, 1);
+    expect_equal("lane 0 flushes, one channel", count_flush[0] - flush0, 1);
+    expect_equal("lane 1 flushes of the template job", count_flush[1] - flush1, 1);
+    flush1 = count_flush[1];
+    single_frame();
+    expect_equal("lane 1 flushes, no template job", count_flush[1] - flush1, 0);
+    set_chen(16'h000F);
+    set_mode(3'b000);
+    single_frame();
+    set_mode(3'b001);
+    flush1 = count_flush[1];
+    jobs = count_tpl_jobs;
+    single_frame();
+    expect_equal("template jobs, spectra current", count_tpl_jobs - jobs, 0);
+    expect_equal("lane 1 flushes, two channels", count_flush[1] - flush1, 1);
+    // Continuous frames with a new N each time one channel is enabled
+    set_chen(16'h0100);
+    set_size(1024);
+    pulse_run();
+    wait_frames(2);
+    set_size(256);
+    wait_frames(2);
+    set_chen(16'h0300);
+    wait_frames(2);
+    pulse_stop();
+    wait_idle();
+  endtask
+
   task automatic test_reset_mid();
     default_config();
     set_mode(3'b001);
@@ -1795,6 +1839,7 @@ module tb_sch;
       "run_sweep":    test_run_sweep();
       "flush_order":  test_flush_order();
       "odd_channels": test_odd_channels();
+      "tpl_one_channel": test_tpl_one_channel();
       "reset_mid":    test_reset_mid();
       "random":       test_random();
       "slow_ends":    test_slow_ends();
