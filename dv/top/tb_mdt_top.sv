@@ -1881,6 +1881,121 @@ module tb_mdt_top;
     wait_sweep_done();
   endtask
 
+  // ==========================================================================
+  // Counter preload
+  // ==========================================================================
+  // A limit that no case can reach by counting (a shot ID or frame number
+  // past 65,535, a statistic at 2^32 - 1) is approached by forcing the counter register
+  // to a start value for one cycle. Real events then carry it across. The
+  // hierarchical names are the only RTL detail the bench relies on.
+  typedef enum int {
+    PRELOAD_SHOT_ID,
+    PRELOAD_FRAME,
+    PRELOAD_STAT,
+    PRELOAD_ACCEPTED,
+    PRELOAD_DROPPED,
+    PRELOAD_OOG,
+    PRELOAD_STALL,
+    PRELOAD_SAT
+  } preload_t;
+
+  logic [15:0] preload_shot_id = '0;
+  logic [15:0] preload_frame = '0;
+  logic [15:0] preload_stall = '0;
+  logic [15:0] preload_sat          [2];
+  logic [31:0] preload_stat         [7];
+  logic [15:0] preload_accepted     [NC];
+  logic [15:0] preload_dropped      [NC];
+  logic [15:0] preload_oog          [NC];
+  logic [NC-1:0] preload_accepted_on = '0;
+  logic [NC-1:0] preload_dropped_on = '0;
+  logic [NC-1:0] preload_oog_on = '0;
+  preload_t    preload_armed        [$];
+  int          preload_index        [$];
+
+  for (genvar c = 0; c < NC; c++) begin : g_preload
+    always @(preload_accepted_on[c])
+      if (preload_accepted_on[c])
+        force u_dut.u_tdc.g_chan[c].u_chan.tdc_accepted = preload_accepted[c];
+      else release u_dut.u_tdc.g_chan[c].u_chan.tdc_accepted;
+    always @(preload_dropped_on[c])
+      if (preload_dropped_on[c]) force u_dut.u_tdc.g_chan[c].u_chan.tdc_dropped = preload_dropped[c];
+      else release u_dut.u_tdc.g_chan[c].u_chan.tdc_dropped;
+    always @(preload_oog_on[c])
+      if (preload_oog_on[c]) force u_dut.u_tdc.g_chan[c].u_chan.tdc_out_of_gate = preload_oog[c];
+      else release u_dut.u_tdc.g_chan[c].u_chan.tdc_out_of_gate;
+  end
+
+  task automatic preload_arm(input preload_t target, input int index, input logic [31:0] value);
+    case (target)
+      PRELOAD_SHOT_ID: preload_shot_id = value[15:0];
+      PRELOAD_FRAME: preload_frame = value[15:0];
+      PRELOAD_STALL: preload_stall = value[15:0];
+      PRELOAD_SAT: preload_sat[index] = value[15:0];
+      PRELOAD_STAT: preload_stat[index] = value;
+      PRELOAD_ACCEPTED: preload_accepted[index] = value[15:0];
+      PRELOAD_DROPPED: preload_dropped[index] = value[15:0];
+      PRELOAD_OOG: preload_oog[index] = value[15:0];
+      default: ;
+    endcase
+    preload_armed.push_back(target);
+    preload_index.push_back(index);
+  endtask
+
+  task automatic preload_hold(input preload_t target, input int index, input bit on);
+    case (target)
+      PRELOAD_SHOT_ID:
+      if (on) force u_dut.u_seq.seq_next_id = preload_shot_id;
+      else release u_dut.u_seq.seq_next_id;
+      PRELOAD_FRAME:
+      if (on) force u_dut.u_sch.sch_frame_r = preload_frame;
+      else release u_dut.u_sch.sch_frame_r;
+      PRELOAD_STALL:
+      if (on) force u_dut.u_seq.seq_stall_count = preload_stall;
+      else release u_dut.u_seq.seq_stall_count;
+      PRELOAD_SAT:
+      case (index)
+        0: if (on) force u_dut.u_sch.sch_sat_r[0] = preload_sat[0]; else release u_dut.u_sch.sch_sat_r[0];
+        1: if (on) force u_dut.u_sch.sch_sat_r[1] = preload_sat[1]; else release u_dut.u_sch.sch_sat_r[1];
+        default: dv_fail($sformatf("no histogram buffer %0d", index));
+      endcase
+      PRELOAD_STAT:
+      case (index)
+        0: if (on) force u_dut.u_reg.u_stat.g_stat[0].stat_count = preload_stat[0];
+           else release u_dut.u_reg.u_stat.g_stat[0].stat_count;
+        1: if (on) force u_dut.u_reg.u_stat.g_stat[1].stat_count = preload_stat[1];
+           else release u_dut.u_reg.u_stat.g_stat[1].stat_count;
+        2: if (on) force u_dut.u_reg.u_stat.g_stat[2].stat_count = preload_stat[2];
+           else release u_dut.u_reg.u_stat.g_stat[2].stat_count;
+        3: if (on) force u_dut.u_reg.u_stat.g_stat[3].stat_count = preload_stat[3];
+           else release u_dut.u_reg.u_stat.g_stat[3].stat_count;
+        4: if (on) force u_dut.u_reg.u_stat.g_stat[4].stat_count = preload_stat[4];
+           else release u_dut.u_reg.u_stat.g_stat[4].stat_count;
+        5: if (on) force u_dut.u_reg.u_stat.g_stat[5].stat_count = preload_stat[5];
+           else release u_dut.u_reg.u_stat.g_stat[5].stat_count;
+        6: if (on) force u_dut.u_reg.u_stat.g_stat[6].stat_count = preload_stat[6];
+           else release u_dut.u_reg.u_stat.g_stat[6].stat_count;
+        default: dv_fail($sformatf("no statistic %0d", index));
+      endcase
+      PRELOAD_ACCEPTED: preload_accepted_on[index] = on;
+      PRELOAD_DROPPED: preload_dropped_on[index] = on;
+      PRELOAD_OOG: preload_oog_on[index] = on;
+      default: ;
+    endcase
+  endtask
+
+  // Every armed register is forced from one falling edge to the next, so it
+  // holds its start value over exactly one rising edge and keeps it after the
+  // release until the design next writes it
+  task automatic preload_apply();
+    @(negedge clk);
+    foreach (preload_armed[i]) preload_hold(preload_armed[i], preload_index[i], 1);
+    @(negedge clk);
+    foreach (preload_armed[i]) preload_hold(preload_armed[i], preload_index[i], 0);
+    preload_armed.delete();
+    preload_index.delete();
+  endtask
+
   `include "tb_mdt_top_regress.svh"
 
   // ==========================================================================
@@ -2123,6 +2238,14 @@ module tb_mdt_top;
 
   initial begin
     @(case_go);
+    if (wrap_case_known(test_name)) begin
+      wrap_case_run(test_name);
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
     if (!(test_name inside {
                             "pulse_multi_2048",
                             "pulse_multi_512",
@@ -2180,7 +2303,8 @@ module tb_mdt_top;
                             "tdc_overflow",
                             "tdc_distinct_rate",
                             "regs_back_to_back",
-                            "ring_write_frame_end"}) && !spec_case_known(test_name))
+                            "ring_write_frame_end"}) && !spec_case_known(test_name) &&
+        !wrap_case_known(test_name))
       dv_fail({"unknown case ", test_name});
   end
 

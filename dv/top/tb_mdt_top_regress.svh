@@ -2619,3 +2619,691 @@ task automatic spec_case_run(input string name);
     default: dv_fail({"no interface case ", name});
   endcase
 endtask
+
+// ============================================================================
+// Counter wraps and saturations
+// ============================================================================
+// Frames are counted here past the 16-bit frame number: wrap_next is the
+// frame whose record is due and wrap_first the fire count at the first shot
+// of each frame, counted from the first shot ID. A checked frame's shots and events leave the stores, so
+// that a later pass of the 16-bit shot ID finds no stale entry. The
+// wrap_* tables hold the start values that a case preloaded into a frame.
+int wrap_next = 0;
+int wrap_id_base = 0;
+int wrap_first[int];
+int wrap_drop_real[int];
+int wrap_sat_base[int];
+int wrap_stall_expect[int];
+int wrap_stall_seen[int];
+logic [15:0] wrap_drop_field[int];
+int wrap_acc[int];
+int wrap_oog[int];
+
+task automatic wrap_until_fire(input int count);
+  while (u_laser.fires < count) @(negedge clk);
+endtask
+
+task automatic wrap_drop_burst(input int frame, input int count);
+  int first, left;
+  first = wrap_first[frame];
+  left  = count;
+  for (int i = ev_store.size() - 1; i >= 0 && left > 0; i--)
+    if (ev_store[i].valid && int'(ev_store[i].chan) == drop_chan &&
+        int'(ev_store[i].ts) == drop_ts &&
+        ((int'(ev_store[i].shot) - first) & 16'hFFFF) < int'(cfg_now.shots)) begin
+      ev_store[i].valid = 1'b0;
+      left--;
+    end
+  if (count == 0 || left != 0)
+    dv_fail($sformatf("frame %0d: %0d drops, %0d burst events on channel %0d", frame, count,
+                      count - left, drop_chan));
+  drops_total += count;
+  drops_last = count;
+endtask
+
+task automatic wrap_model_frame(input int frame);
+  int first, shots;
+  first = wrap_first[frame];
+  shots = int'(cfg_now.shots);
+  model.frame_begin(cfg_now, frame, first & 16'hFFFF);
+  for (int s = first; s < first + shots; s++) begin
+    if (!shot_by_id.exists(s & 16'hFFFF))
+      dv_fail($sformatf("frame %0d: shot %0d (ID %0d) was never fired", frame, s, s & 16'hFFFF));
+    model.add_shot(shot_by_id[s&16'hFFFF]);
+  end
+  foreach (ev_store[i])
+    if (((int'(ev_store[i].shot) - first) & 16'hFFFF) < shots) model.add_event(ev_store[i]);
+  model.frame_end();
+endtask
+
+task automatic wrap_forget(input int frame);
+  int first, shots;
+  mdt_evt_t keep[$];
+  first = wrap_first[frame];
+  shots = int'(cfg_now.shots);
+  for (int s = first; s < first + shots; s++) shot_by_id.delete(s & 16'hFFFF);
+  foreach (ev_store[i])
+    if (((int'(ev_store[i].shot) - first) & 16'hFFFF) >= shots) keep.push_back(ev_store[i]);
+  ev_store = keep;
+endtask
+
+task automatic wrap_check_frame(input logic [127:0] frame_rec);
+  int frame, number, drops, stall, sat;
+  logic [127:0] recs[$];
+  logic [127:0] keep[$];
+  logic [127:0] judged;
+  number = int'(frame_rec[MDT_FREC_FRAME_LSB+:16]);
+  if (number != (wrap_next & 16'hFFFF))
+    dv_fail($sformatf("frame record %0d, expected frame %0d", number, wrap_next & 16'hFFFF));
+  frame = wrap_next;
+  wrap_next++;
+  collect_stimulus();
+  foreach (pending_recs[i]) begin
+    int ahead;
+    ahead = (rec_frame(pending_recs[i]) - number) & 16'hFFFF;
+    if (ahead == 0) recs.push_back(pending_recs[i]);
+    else if (ahead < 16'h8000) keep.push_back(pending_recs[i]);
+    else
+      dv_fail($sformatf("record of frame %0d after frame record %0d", rec_frame(pending_recs[i]),
+                        number));
+  end
+  pending_recs = keep;
+
+  // model, with the real drop count where the record's is preloaded
+  drops = wrap_drop_real.exists(frame) ? wrap_drop_real[frame] :
+      int'(frame_rec[MDT_FREC_DROP_LSB+:16]);
+  if (drop_chan >= 0) wrap_drop_burst(frame, drops);
+  wrap_drop_real[frame]  = drops;
+  wrap_drop_field[frame] = frame_rec[MDT_FREC_DROP_LSB+:16];
+  wrap_model_frame(frame);
+  wrap_first[frame+1] = wrap_first[frame] + int'(cfg_now.shots);
+
+  // preloaded fields against their start values, then the rest by the model
+  stall  = int'(frame_rec[MDT_FREC_STALL_LSB+:16]);
+  sat    = int'(frame_rec[MDT_FREC_SAT_LSB+:16]);
+  judged = frame_rec;
+  if (wrap_sat_base.exists(frame)) begin
+    $display("frame %0d: saturated bins %0d from %0d and %0d bins at 4095", frame, sat,
+             wrap_sat_base[frame], model.sat_bins);
+    if (sat != sat16(longint'(wrap_sat_base[frame]) + model.sat_bins))
+      dv_fail_late($sformatf("frame %0d: saturated bins %0d from a start of %0d and %0d bins, expected %0d",
+                             frame, sat, wrap_sat_base[frame], model.sat_bins,
+                             sat16(longint'(wrap_sat_base[frame]) + model.sat_bins)));
+    judged[MDT_FREC_SAT_LSB+:16] = 16'(sat16(model.sat_bins));
+  end
+  if (wrap_stall_expect.exists(frame) && stall != wrap_stall_expect[frame])
+    dv_fail_late($sformatf("frame %0d: stall %0d, expected %0d", frame, stall,
+                           wrap_stall_expect[frame]));
+  wrap_stall_seen[frame] = stall;
+  model.check_records(recs, judged, model.total_records - recs.size(), expect_tmo, drops_free);
+  if (recs.size() != model.total_records)
+    dv_fail($sformatf("frame %0d: %0d of %0d records in the ring", frame, recs.size(),
+                      model.total_records));
+  rec_offered += model.total_records + 1;
+  sat_total += model.sat_bins;
+  if (stall != 0) stall_frames++;
+  for (int c = 0; c < NC; c++) begin
+    last_accepted[c]       = model.accepted[c];
+    last_oog[c]            = model.oog[c];
+    wrap_acc[frame*NC+c] = model.accepted[c];
+    wrap_oog[frame*NC+c] = model.oog[c];
+  end
+  frames_checked++;
+  $display("frame %0d (number %0d, shots %0d to %0d) checked: %0d records, %0d accepted events, drops %0d, stall %0d, saturated %0d",
+           frame, number, wrap_first[frame], wrap_first[frame+1] - 1, recs.size(),
+           model.total_accepted(), frame_rec[MDT_FREC_DROP_LSB+:16], stall, sat);
+  wrap_forget(frame);
+endtask
+
+task automatic wrap_poll();
+  int count;
+  ring_poll(count);
+  while (ring_recs.size() > 0) begin
+    logic [127:0] r;
+    r = ring_recs.pop_front();
+    void'(ring_bcycle.pop_front());
+    if (rec_type(r) == MDT_REC_TYPE_FRAME) wrap_check_frame(r);
+    else pending_recs.push_back(r);
+  end
+endtask
+
+// Fires up to a count, reading the ring every poll_cycles on the way
+task automatic wrap_fire_polled(input int count);
+  int waited;
+  waited = 0;
+  while (u_laser.fires < count) begin
+    @(negedge clk);
+    if (++waited % poll_cycles == 0) wrap_poll();
+  end
+endtask
+
+task automatic wrap_stop_and_drain();
+  logic [31:0] status;
+  int polls;
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  polls = 0;
+  do begin
+    repeat (poll_cycles) @(negedge clk);
+    wrap_poll();
+    u_apb.rd(MDT_ADDR_STATUS, status);
+    polls++;
+    if (polls > 20000) dv_fail("block stays busy after STOP");
+  end while (status[MDT_STATUS_RUNNING] || status[MDT_STATUS_BUSY]);
+  wrap_poll();
+  if (status[MDT_STATUS_BUF0_LSB+:3] != MDT_BUF_FREE || status[MDT_STATUS_BUF1_LSB+:3] != MDT_BUF_FREE)
+    dv_fail($sformatf("buffers not free when idle, STATUS %08h", status));
+endtask
+
+// Every fire in a frame with its frame record, no record left over
+task automatic wrap_fires_check();
+  collect_stimulus();
+  if (wrap_id_base + u_laser.fires != wrap_first[wrap_next])
+    dv_fail($sformatf("%0d fires from shot %0d, the frames with a frame record end at shot %0d",
+                      u_laser.fires, wrap_id_base, wrap_first[wrap_next]));
+  if (pending_recs.size() != 0)
+    dv_fail($sformatf("%0d records without a frame record", pending_recs.size()));
+endtask
+
+// ----------------------------------------------------------------------------
+// Shot ID wrap
+// ----------------------------------------------------------------------------
+// 65,536 fires take over 2 million cycles, about 45 minutes of simulation
+// at the speed of a quiet top-level run, so the ID that the next fire takes
+// is preloaded to 65,532 while the block is idle. Frame 0 then holds shot
+// IDs 65,532 to 65,535 and 0 to 3, and its records are compared
+// bit-exactly like those of the frames after it.
+localparam SHOT_ID_START = 65532;
+
+bit wrap_id_watch = 0;
+int wrap_id_fires = 0;
+int wrap_id_wrong = 0;
+int wrap_id_zero = 0;
+
+always @(posedge clk)
+  if (!rst_n) wrap_id_fires <= 0;
+  else if (laser_fire === 1'b1 && wrap_id_watch) begin
+    if (laser_shot_id !== 16'(SHOT_ID_START + wrap_id_fires)) begin
+      if (wrap_id_wrong < 4)
+        $display("fire %0d: laser_shot_id %0d, expected %0d", wrap_id_fires, laser_shot_id,
+                 16'(SHOT_ID_START + wrap_id_fires));
+      wrap_id_wrong++;
+    end
+    if (wrap_id_fires > 0 && laser_shot_id === 16'h0) wrap_id_zero++;
+    wrap_id_fires <= wrap_id_fires + 1;
+  end
+
+task automatic case_shot_id_wrap();
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  cfg        = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.shots  = 8;
+  cfg.period = 100;
+  cfg.chen   = 16'h0101;
+  configure(cfg);
+  ring_quiet(256);
+  enable_irqs();
+  photons_default(cfg, 3.0, 2.0);
+  u_tdc.range_lsb      = int'(cfg.gate) + cfg_bins(cfg) * cfg_binw_lsb(cfg);
+  u_tdc.silent         = ~cfg.chen;
+  u_contract.silent_ok = ~cfg.chen;
+  preload_arm(PRELOAD_SHOT_ID, 0, SHOT_ID_START);
+  preload_apply();
+  u_laser.next_id = 16'(SHOT_ID_START);
+  wrap_id_base    = SHOT_ID_START;
+  wrap_next       = 0;
+  wrap_first[0]   = SHOT_ID_START;
+  wrap_id_watch   = 1;
+  poll_cycles     = 400;
+  start_run();
+  wrap_fire_polled(2 * int'(cfg.shots) + 1);
+  wrap_stop_and_drain();
+  wrap_id_watch = 0;
+  wrap_fires_check();
+
+  $display("%0d fires from shot ID %0d, %0d frames, shot ID back to 0 %0d times, %0d IDs wrong",
+           u_laser.fires, SHOT_ID_START, frames_checked, wrap_id_zero, wrap_id_wrong);
+  if (u_laser.fires != 3 * int'(cfg.shots) || frames_checked != 3)
+    dv_fail($sformatf("%0d fires in %0d frames, %0d in 3 planned", u_laser.fires, frames_checked,
+                      3 * int'(cfg.shots)));
+  if (wrap_id_wrong != 0) dv_fail_late($sformatf("%0d fires with a wrong laser_shot_id", wrap_id_wrong));
+  if (wrap_id_zero != 1)
+    dv_fail_late($sformatf("laser_shot_id returned to 0 %0d times in %0d fires", wrap_id_zero,
+                           u_laser.fires));
+  u_apb.rd(MDT_ADDR_STAT_FRAMES, v);
+  if (v != 3) dv_fail_late($sformatf("STAT_FRAMES %0d after 3 frames", v));
+  for (int c = 0; c < NC; c++) begin
+    u_apb.rd(MDT_ADDR_CH_RATE + 4 * c, v);
+    if (v != {16'h0, 16'(last_accepted[c])})
+      dv_fail_late($sformatf("CH_RATE[%0d] %08h, expected %0d accepted", c, v, last_accepted[c]));
+  end
+  check_irq(32'h3F);
+endtask
+
+// ----------------------------------------------------------------------------
+// Frame number wrap
+// ----------------------------------------------------------------------------
+// The frame number would reach 65,535 only after 65,536 frames, so the
+// number that the next preparation takes is preloaded to 65,532 while the
+// block is idle. The first frame still goes to buffer 0, as the first frame
+// after reset must, and an even start keeps the buffer flag equal to the
+// low bit of the number for the model.
+localparam FRAME_START = 65532;
+
+task automatic case_frame_wrap();
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  cfg       = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.shots = 6;
+  cfg.chen  = 16'h0303;
+  configure(cfg);
+  ring_quiet(256);
+  enable_irqs();
+  photons_default(cfg, 3.0, 10.0);
+  preload_arm(PRELOAD_FRAME, 0, FRAME_START);
+  preload_apply();
+  wrap_next              = FRAME_START;
+  wrap_first[FRAME_START] = 0;
+  poll_cycles            = 400;
+  start_run();
+  wrap_fire_polled(5 * int'(cfg.shots) + 1);
+  wrap_stop_and_drain();
+  wrap_fires_check();
+  $display("frames %0d to %0d checked, last frame number %0d", FRAME_START, wrap_next - 1,
+           (wrap_next - 1) & 16'hFFFF);
+  if (frames_checked != 6 || wrap_next != FRAME_START + 6)
+    dv_fail($sformatf("%0d frames checked, 6 planned", frames_checked));
+  u_apb.rd(MDT_ADDR_STAT_FRAMES, v);
+  if (v != 6) dv_fail_late($sformatf("STAT_FRAMES %0d after 6 frames", v));
+  check_irq(32'h3F);
+endtask
+
+// ----------------------------------------------------------------------------
+// Statistics at 2^32 - 1
+// ----------------------------------------------------------------------------
+// No case can count 2^32 events, so all seven STAT_* counters are preloaded
+// to 2^32 - 3 while the block is idle. Three runs then give each at least
+// four real increments: stalled frames with SLVERR responses and a ring
+// that is not read for three frames, one frame with saturated bins and
+// TDC drops, and frames whose shots all time out. The timeouts come last,
+// because the silent channel owes its last-of-shot afterwards.
+localparam logic [31:0] STAT_START = 32'hFFFF_FFFD;
+localparam logic [31:0] STAT_LIMIT = 32'hFFFF_FFFF;
+localparam STAT_COUNT = 7;
+
+string stat_name[STAT_COUNT] = '{
+    "STAT_DROP",
+    "STAT_STALL",
+    "STAT_SAT",
+    "STAT_FRAMES",
+    "STAT_REC_DROP",
+    "STAT_AXI_ERR",
+    "STAT_SHOT_TMO"
+};
+int stat_events[STAT_COUNT];
+bit stat_exact[STAT_COUNT];
+int stat_timeouts = 0;
+
+// Real increments so far, and whether the bench knows them exactly
+task automatic stat_tally();
+  stat_events[0] = drops_total;
+  stat_events[1] = stall_frames;
+  stat_events[2] = sat_total;
+  stat_events[3] = frames_checked;
+  stat_events[4] = rec_offered - ring_total;
+  stat_events[5] = u_mem.errors_sent;
+  stat_events[6] = stat_timeouts;
+  for (int i = 0; i < STAT_COUNT; i++) stat_exact[i] = 1;
+  stat_exact[1] = (frames_dropped == 0);
+  stat_exact[2] = (frames_dropped == 0);
+endtask
+
+// Each counter reads its start value plus its increments, held at the limit
+task automatic stat_judge(input string when, input bit last);
+  stat_tally();
+  for (int i = 0; i < STAT_COUNT; i++) begin
+    logic [31:0] v;
+    longint sum;
+    u_apb.rd(12'h180 + 12'(4 * i), v);
+    sum = longint'(STAT_START) + stat_events[i];
+    $display("%s: %s %08h after %0d%s increments", when, stat_name[i], v, stat_events[i],
+             stat_exact[i] ? "" : " or more");
+    if (!stat_exact[i] && sum < longint'(STAT_LIMIT)) begin
+      if (last)
+        dv_fail($sformatf("%s: %s has %0d known increments, too few to judge", when, stat_name[i],
+                          stat_events[i]));
+      continue;
+    end
+    if (v !== ((sum > longint'(STAT_LIMIT)) ? STAT_LIMIT : sum[31:0]))
+      dv_fail_late($sformatf("%s: %s %08h after %0d increments from %08h", when, stat_name[i], v,
+                             stat_events[i], STAT_START));
+  end
+endtask
+
+task automatic case_stat_saturate();
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  int first, shots, step;
+
+  // start values, idle after the sweep
+  for (int i = 0; i < STAT_COUNT; i++) preload_arm(PRELOAD_STAT, i, STAT_START);
+  preload_apply();
+  for (int i = 0; i < STAT_COUNT; i++) begin
+    u_apb.rd(12'h180 + 12'(4 * i), v);
+    if (v !== STAT_START) dv_fail($sformatf("%s reads %08h after its preload", stat_name[i], v));
+  end
+  enable_irqs();
+
+  // stalls, SLVERR responses and a full ring
+  cfg        = pulse_cfg(MDT_SIZE_512, 0);
+  cfg.shots  = 4;
+  cfg.period = 200;
+  cfg.chen   = 16'h0303;
+  configure(cfg);
+  ring_default(24);
+  photons_default(cfg, 3.0, 10.0);
+  u_tdc.range_lsb = int'(cfg.gate) + cfg_bins(cfg) * cfg_binw_lsb(cfg);
+  u_mem.err_next  = 4;
+  allow_rec_drop  = 1;
+  start_run();
+  wrap_until_fire(3 * int'(cfg.shots) + 1);
+  repeat (8000) @(negedge clk);
+  poll_cycles = 100;
+  run_frames(3);
+  stop_and_drain();
+  allow_rec_drop = 0;
+  stat_judge("after the stalled frames", 0);
+
+  // one frame of saturated bins and TDC drops: channels 0, 8 and 9 take 48
+  // events a shot on one bin, channel 1 the overflow run of tdc_overflow
+  cfg        = pulse_cfg(MDT_SIZE_512, 0);
+  cfg.mode   = 3'b000;
+  cfg.lat    = TDC_LAT_MAX;
+  cfg.shots  = 90;
+  cfg.period = 400;
+  cfg.chen   = 16'h0303;
+  configure(cfg);
+  ring_default(1024);
+  u_tdc.clear_photons();
+  u_tdc.directed        = 1;
+  u_tdc.last_mode       = 2;
+  u_tdc.range_lsb       = 3000;
+  u_contract.check_rate = 0;
+  drops_free            = 0;
+  drop_chan             = 1;
+  drop_ts               = int'(cfg.gate) + OVF_BIN * cfg_binw_lsb(cfg);
+  step                  = 2 * cfg_binw_lsb(cfg);
+  first                 = u_laser.fires;
+  shots                 = 2 * int'(cfg.shots);
+  for (int s = first; s < first + shots; s++) begin
+    for (int k = 0; k < OVF_RUN; k++) u_tdc.add_directed(s, 1, int'(cfg.gate) + step * (10 + k), 1);
+    for (int k = 0; k < OVF_BURST; k++) u_tdc.add_directed(s, 1, drop_ts, 1);
+    for (int c = 0; c < NC; c++) begin
+      if (!cfg.chen[c] || c == 1) continue;
+      for (int k = 0; k < BURST_EVENTS; k++)
+        u_tdc.add_directed(s, c, int'(cfg.gate) + 2 * (100 + 7 * c), 16 * (k / 4) + (k % 4) + 1);
+    end
+  end
+  start_run();
+  wrap_until_fire(first + 1);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+  stop_and_drain();
+  u_tdc.directed        = 0;
+  u_contract.check_rate = 1;
+  drop_chan             = -1;
+  stat_judge("after the saturating frame", 0);
+
+  // every shot of channel 9 times out
+  cfg       = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.shots = 4;
+  cfg.chen  = 16'h0303;
+  configure(cfg);
+  ring_default(256);
+  photons_default(cfg, 2.0, 5.0);
+  u_tdc.silent         = 16'h0200;
+  u_laser.no_last_ok   = 16'h0200;
+  u_contract.silent_ok = 16'h0200;
+  expect_tmo           = 1;
+  first                = u_laser.fires;
+  start_run();
+  run_frames(2);
+  stop_and_drain();
+  stat_timeouts = u_laser.fires - first;
+  stat_judge("after the timed-out shots", 1);
+
+  // causes of every counted event, then CLR_STAT from the limit
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  $display("IRQ_STATUS %02h", v);
+  if ((v & 32'h37) != 32'h37)
+    dv_fail_late($sformatf("IRQ_STATUS %02h, FRAME_DONE, TDC_DROP, SHOT_TMO, REC_DROP and AXI_ERR (37) expected",
+                           v));
+  check_irq(32'h3F);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_CLR_STAT);
+  for (int i = 0; i < STAT_COUNT; i++) begin
+    u_apb.rd(12'h180 + 12'(4 * i), v);
+    if (v != 0) dv_fail_late($sformatf("%s %08h after CLR_STAT", stat_name[i], v));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Channel counts and frame record fields at 65,535
+// ----------------------------------------------------------------------------
+// CH_RATE, CH_OOG and the frame record's drops, stall and saturated fields
+// count per frame, and a frame of a case holds a few thousand events of a
+// channel at most. Each frame of the first run below therefore gets start
+// values, forced into the per-channel frame counters after its first fire
+// (the previous frame has closed by then and none of its own events has
+// arrived) and into the saturated-bin sum of its buffer. Frame 0 has none.
+// Frame 1 carries every count across 65,535, frame 2 lands below it except
+// for the drop sum, which only the sum of two channels takes across. A
+// second run preloads the held-cycle count of a held frame.
+localparam CNT_SHOTS = 90;
+localparam CNT_CHEN = 16'h0303;
+localparam CNT_DROP_CHAN = 1;
+
+int cnt_accepted_base[int];
+int cnt_dropped_base[int];
+int cnt_oog_base[int];
+logic [31:0] cnt_rate_read[int];
+logic [31:0] cnt_oog_read[int];
+
+task automatic cnt_base(input int frame, input preload_t target, input int chan, input int value);
+  preload_arm(target, chan, value);
+  case (target)
+    PRELOAD_ACCEPTED: cnt_accepted_base[frame*NC+chan] = value;
+    PRELOAD_DROPPED: cnt_dropped_base[frame*NC+chan] = value;
+    PRELOAD_OOG: cnt_oog_base[frame*NC+chan] = value;
+    default: ;
+  endcase
+endtask
+
+// CH_RATE and CH_OOG of every enabled channel, as the frame left them
+task automatic cnt_read(input int frame);
+  for (int c = 0; c < NC; c++) begin
+    logic [31:0] rate, oog;
+    if (!CNT_CHEN[c]) continue;
+    u_apb.rd(MDT_ADDR_CH_RATE + 4 * c, rate);
+    u_apb.rd(MDT_ADDR_CH_OOG + 4 * c, oog);
+    cnt_rate_read[frame*NC+c] = rate;
+    cnt_oog_read[frame*NC+c]  = oog;
+  end
+endtask
+
+// Register reads and the drop field against start values and real counts
+task automatic cnt_judge(input int frame, input logic [15:0] drop_field);
+  int drop_sum;
+  drop_sum = 0;
+  for (int c = 0; c < NC; c++) begin
+    int key, dropped, accepted, oog;
+    if (!CNT_CHEN[c]) continue;
+    key      = frame * NC + c;
+    dropped  = (c == CNT_DROP_CHAN) ? wrap_drop_real[frame] : 0;
+    accepted = wrap_acc[key];
+    oog      = wrap_oog[key];
+    if (cnt_dropped_base.exists(key)) dropped += cnt_dropped_base[key];
+    if (cnt_accepted_base.exists(key)) accepted += cnt_accepted_base[key];
+    if (cnt_oog_base.exists(key)) oog += cnt_oog_base[key];
+    dropped  = sat16(dropped);
+    accepted = sat16(accepted);
+    oog      = sat16(oog);
+    drop_sum += dropped;
+    $display("frame %0d channel %0d: CH_RATE %08h CH_OOG %08h, expected %04h%04h and %08h", frame,
+             c, cnt_rate_read[key], cnt_oog_read[key], dropped, accepted, oog);
+    if (cnt_rate_read[key] !== {16'(dropped), 16'(accepted)} || cnt_oog_read[key] !== 32'(oog))
+      dv_fail_late($sformatf("frame %0d: CH_RATE[%0d] %08h and CH_OOG[%0d] %08h, expected %04h%04h and %08h",
+                             frame, c, cnt_rate_read[key], c, cnt_oog_read[key], dropped, accepted,
+                             oog));
+  end
+  if (drop_field != 16'(sat16(drop_sum)))
+    dv_fail_late($sformatf("frame %0d: frame record drops %0d, channels sum to %0d", frame,
+                           drop_field, drop_sum));
+endtask
+
+task automatic case_count_saturate();
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  int step, mark[3], due, held_at, next_fire;
+
+  cfg        = pulse_cfg(MDT_SIZE_512, 0);
+  cfg.mode   = 3'b000;
+  cfg.gate   = 2000;
+  cfg.lat    = TDC_LAT_MAX;
+  cfg.shots  = CNT_SHOTS;
+  cfg.period = 400;
+  cfg.chen   = CNT_CHEN;
+  configure(cfg);
+  ring_quiet(1024);
+  enable_irqs();
+
+  // channels 0 and 8 saturate a bin, channel 1 loses events, channel 9
+  // has out-of-gate events
+  u_tdc.clear_photons();
+  u_tdc.directed        = 1;
+  u_tdc.last_mode       = 2;
+  u_tdc.range_lsb       = 4000;
+  u_contract.check_rate = 0;
+  drops_free            = 0;
+  drop_chan             = CNT_DROP_CHAN;
+  drop_ts               = int'(cfg.gate) + OVF_BIN * cfg_binw_lsb(cfg);
+  step                  = 2 * cfg_binw_lsb(cfg);
+  for (int s = 0; s < 4 * CNT_SHOTS; s++) begin
+    for (int k = 0; k < OVF_RUN; k++)
+      u_tdc.add_directed(s, CNT_DROP_CHAN, int'(cfg.gate) + step * (10 + k), 1);
+    for (int k = 0; k < OVF_BURST; k++) u_tdc.add_directed(s, CNT_DROP_CHAN, drop_ts, 1);
+    for (int c = 0; c < NC; c++) begin
+      if (c != 0 && c != 8) continue;
+      for (int k = 0; k < BURST_EVENTS; k++)
+        u_tdc.add_directed(s, c, int'(cfg.gate) + 2 * (100 + 20 * c), 16 * (k / 4) + (k % 4) + 1);
+    end
+    for (int k = 0; k < 3; k++) u_tdc.add_directed(s, 9, int'(cfg.gate) + 2 * (30 + 170 * k), 2);
+    for (int k = 0; k < 2; k++) u_tdc.add_directed(s, 9, int'(cfg.gate) + 2 * (512 + 25 + k), 2);
+  end
+  wrap_next     = 0;
+  wrap_first[0] = 0;
+  start_run();
+
+  // frame 1 from its first fire
+  wrap_until_fire(CNT_SHOTS + 1);
+  cnt_base(1, PRELOAD_ACCEPTED, 0, 65530);
+  cnt_base(1, PRELOAD_DROPPED, 1, 65500);
+  cnt_base(1, PRELOAD_OOG, 9, 65500);
+  preload_arm(PRELOAD_SAT, 1, 65534);
+  wrap_sat_base[1] = 65534;
+  preload_apply();
+  u_apb.rd(MDT_ADDR_STAT_DROP, v);
+  mark[0] = int'(v);
+  cnt_read(0);
+
+  // frame 2, the last one
+  wrap_until_fire(2 * CNT_SHOTS + 1);
+  cnt_base(2, PRELOAD_DROPPED, 1, 30000);
+  cnt_base(2, PRELOAD_DROPPED, 9, 40000);
+  cnt_base(2, PRELOAD_ACCEPTED, 8, 61000);
+  cnt_base(2, PRELOAD_OOG, 9, 65000);
+  preload_arm(PRELOAD_SAT, 0, 65530);
+  wrap_sat_base[2] = 65530;
+  preload_apply();
+  u_apb.rd(MDT_ADDR_STAT_DROP, v);
+  mark[1] = int'(v);
+  cnt_read(1);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
+
+  // drops of the preloaded frames from STAT_DROP, before their records
+  wrap_until_fire(3 * CNT_SHOTS);
+  repeat (2000) @(negedge clk);
+  u_apb.rd(MDT_ADDR_STAT_DROP, v);
+  mark[2]           = int'(v);
+  wrap_drop_real[1] = mark[1] - mark[0];
+  wrap_drop_real[2] = mark[2] - mark[1];
+  wrap_stop_and_drain();
+  cnt_read(2);
+  if (frames_checked != 3) dv_fail($sformatf("%0d frames in the first run, 3 planned", frames_checked));
+  $display("TDC drops: %0d in frame 0 (STAT_DROP %0d at frame 1), %0d in frame 1, %0d in frame 2",
+           wrap_drop_real[0], mark[0], wrap_drop_real[1], wrap_drop_real[2]);
+  if (mark[0] != wrap_drop_real[0])
+    dv_fail_late($sformatf("STAT_DROP %0d after frame 0, its frame record gives %0d", mark[0],
+                           wrap_drop_real[0]));
+  for (int f = 0; f < 3; f++) cnt_judge(f, wrap_drop_field[f]);
+
+  // held frames of two shots: frame 5 is held after the last shot of
+  // frame 4 and gets its held-cycle count preloaded while it waits
+  cfg        = pulse_cfg(MDT_SIZE_512, 0);
+  cfg.mode   = 3'b000;
+  cfg.shots  = 2;
+  cfg.period = 200;
+  cfg.chen   = CNT_CHEN;
+  configure(cfg);
+  u_tdc.clear_directed();
+  u_tdc.directed        = 0;
+  u_contract.check_rate = 1;
+  drop_chan             = -1;
+  drops_free            = 1;
+  photons_default(cfg, 3.0, 10.0);
+  u_tdc.range_lsb = int'(cfg.gate) + cfg_bins(cfg) * cfg_binw_lsb(cfg);
+  poll_cycles     = 100;
+  start_run();
+  wrap_fire_polled(3 * CNT_SHOTS + 4);
+  due = u_laser.last_fire + int'(cfg.period);
+  while (u_laser.cycle < due + 30) @(negedge clk);
+  if (u_laser.fires != 3 * CNT_SHOTS + 4)
+    dv_fail($sformatf("frame 5 fired %0d cycles after its shot was due, not held",
+                      u_laser.last_fire - due));
+  preload_arm(PRELOAD_STALL, 0, 65530);
+  wrap_stall_expect[5] = 65535;
+  preload_apply();
+  held_at = u_laser.cycle;
+  wrap_until_fire(3 * CNT_SHOTS + 5);
+  next_fire = u_laser.last_fire;
+  $display("frame 5: held-cycle count preloaded %0d cycles after its first shot was due, first fire %0d cycles later",
+           held_at - due, next_fire - held_at);
+  if (next_fire - held_at < 10)
+    dv_fail($sformatf("frame 5 fired %0d cycles after the preload, too soon to judge", next_fire -
+                      held_at));
+  wrap_fire_polled(3 * CNT_SHOTS + 7);
+  wrap_stop_and_drain();
+  wrap_fires_check();
+  for (int f = 4; f < wrap_next; f++)
+    if (f != 5 && (wrap_stall_seen[f] == 0 || wrap_stall_seen[f] >= 65535))
+      dv_fail_late($sformatf("frame %0d: stall %0d, a hold below 65,535 cycles expected", f,
+                             wrap_stall_seen[f]));
+  u_apb.rd(MDT_ADDR_STAT_STALL, v);
+  if (int'(v) != stall_frames)
+    dv_fail_late($sformatf("STAT_STALL %0d, %0d frame records with stall cycles", v, stall_frames));
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  if (!v[MDT_IRQ_TDC_DROP] || !v[MDT_IRQ_FRAME_DONE])
+    dv_fail_late($sformatf("IRQ_STATUS %02h, FRAME_DONE and TDC_DROP expected", v));
+  check_irq(32'h3F);
+endtask
+
+function automatic bit wrap_case_known(input string name);
+  return name inside {"shot_id_wrap", "frame_wrap", "stat_saturate", "count_saturate"};
+endfunction
+
+task automatic wrap_case_run(input string name);
+  case (name)
+    "shot_id_wrap": case_shot_id_wrap();
+    "frame_wrap": case_frame_wrap();
+    "stat_saturate": case_stat_saturate();
+    "count_saturate": case_count_saturate();
+    default: dv_fail({"no counter case ", name});
+  endcase
+endtask
