@@ -215,14 +215,20 @@ that are not failures of a stated target.
   reached the ring and every frame record was dropped, so no FRAME_DONE was
   raised. This is the specified behaviour, and the specification gives no
   smallest ring that keeps every record.
-- The following limits of the Interface Specification are not run at the
-  top level, because they need more cycles than a case can simulate in a
-  few minutes (about 1,000 cycles a second on the shared
-  machine): the shot ID wrap after 65,536 fires, the 16-bit frame number,
-  the saturation of the STAT_* counters at 2^32 - 1 and of the CH_RATE,
-  CH_OOG and frame record fields at 65,535. The outcomes of two requests
-  in one cycle (Interface Specification, section 12) are not forced by any
-  top-level case, and PPROT is driven nonzero only in ``top.regs_spec``.
+- The wraps of the 16-bit shot ID and frame number and the saturation of the
+  STAT_* counters at 2^32 - 1 and of CH_RATE, CH_OOG and the frame record's
+  drops, stall and saturated fields at 65,535 are run at the top level only
+  from a start value that the testbench forces into the counter register
+  (``top.shot_id_wrap``, ``top.frame_wrap``, ``top.stat_saturate``,
+  ``top.count_saturate``, Verification Plan, section 6). A case cannot count
+  65,536 fires (about 43 minutes of simulation at the shortest period),
+  65,536 frames or 2^32 events. The count up to the start value is not
+  simulated, so a fault that shows only on the way to it is not caught. The
+  saturated field cannot pass 32,768 in the shipped build (16 channels of
+  2,048 bins), so its limit is reached only in this way. The outcomes of two
+  requests in one cycle (Interface Specification, section 12) are not forced
+  by any top-level case, and PPROT is driven nonzero only in
+  ``top.regs_spec``.
 - The laser model stops checking the shot spacing at every RUN of the
   top-level cases, so only ``top.stop_run_period`` checks that a RUN within
   CFG_PERIOD of the last fire waits for the period.

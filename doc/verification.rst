@@ -863,6 +863,95 @@ tdc_lost_last              Directed events, channel 4 silent on shot 4:
                            frame 0 only, every record bit-exact.
 ========================== =================================================
 
+The cases of the following table check the counter wraps and saturations
+of the Interface Specification (sections 4.1, 6.1, 7 and 10). None of these
+limits is reached by counting. A top-level run of four channels simulates
+about 820 cycles per second of CPU time (frame_wrap with seed 1, 23,680
+cycles in 29 s), so the 65,536 fires of the shot ID wrap, at least 2.1
+million cycles at the shortest period of 32, would take about 43 minutes.
+An earlier form of shot_id_wrap that fired 68,000 shots at CFG_PERIOD 32 on
+channels 0 and 8 with few photons did not finish its first frame of 4,000
+shots (128,000 cycles) in 44 s of CPU time.
+The frame number would need 65,536 frames and a statistic 2^32
+increments, and a frame of a case holds a few thousand events of a
+channel. Each of these counters therefore starts from a preloaded value.
+The testbench forces the counter register to the start value over one
+rising clock edge and releases it (task ``preload_apply`` of
+``tb_mdt_top``), and real events then carry the count across the limit.
+The preload is the only place where a top-level case names a register
+inside the design, and the count up to the start value is not simulated.
+A preloaded STAT_* register must read back its start value before the case
+goes on. The saturated-bin field of a frame record counts at most 16 x
+2,048 = 32,768 bins, so its limit of 65,535 is reached only through the
+preload.
+
+========================== =================================================
+Case                       Scenario and checks
+========================== =================================================
+shot_id_wrap               Next shot ID preloaded to 65,532 before RUN,
+                           PULSE, 256 bins, channels 0 and 8, three frames
+                           of 8 shots at CFG_PERIOD 100. laser_shot_id
+                           equals 65,532 plus the fire count modulo 2^16 on
+                           every fire and returns to 0 exactly once. Frame 0
+                           (shot IDs 65,532 to 65,535 and 0 to 3) and the
+                           frames after it are bit-exact with the model,
+                           STAT_FRAMES 3.
+frame_wrap                 Frame number preloaded to 65,532 before RUN, six
+                           frames of 6 shots on four channels: frame records
+                           and their records numbered 65,532 to 65,535, 0
+                           and 1, the buffer flag alternating from 0, every
+                           record bit-exact, STAT_FRAMES 6, FRAME_DONE.
+stat_saturate              All seven STAT_* preloaded to 2^32 - 3 while
+                           idle. Then stalled frames of 4 shots with four
+                           SLVERR responses and a ring of 24 not read for
+                           three frames, a frame of 90 shots with a
+                           saturated bin on four channels and TDC drops on
+                           one, and a frame whose shots all time out. After
+                           each part every counter must read its start
+                           value plus its real increments, held at 2^32 -
+                           1. IRQ_STATUS holds FRAME_DONE, TDC_DROP,
+                           SHOT_TMO, REC_DROP and AXI_ERR, and CLR_STAT
+                           clears all seven from the limit.
+count_saturate             Channels 0 and 8 get 4,320 events on one bin a
+                           frame, channel 1 loses events on a full FIFO and
+                           channel 9 has 180 out-of-gate events. Frame 0 is
+                           not preloaded. Frame 1 starts from 65,530
+                           accepted (channel 0), 65,500 dropped (channel 1),
+                           65,500 out of gate (channel 9) and 65,534
+                           saturated bins. Frame 2 starts from 30,000 and
+                           40,000 dropped (channels 1 and 9, so only their
+                           sum passes 65,535), 61,000 accepted (channel 8),
+                           65,000 out of gate and 65,530 saturated bins.
+                           CH_RATE and CH_OOG, read after each frame, equal
+                           the start value plus the model's count, held at
+                           65,535. The drop counts come from STAT_DROP. The
+                           frame record's drops equal the sum of the
+                           channels' drop counts and its saturated bins the
+                           start value plus the model's, both held at
+                           65,535. A second run of held 2-shot frames
+                           preloads the held-cycle count of frame 5 to
+                           65,530 while it waits: its stall field must read
+                           65,535, frames 4 and 6 a hold below it, and
+                           STAT_STALL counts the held frames.
+========================== =================================================
+
+The following table gives the registers that these cases force, with the
+moment of the preload.
+
+====================== ========================================== =========================
+Counter                Register in ``u_dut``                      Forced
+====================== ========================================== =========================
+shot ID                ``u_seq.seq_next_id`` (next fire's ID)     idle, before RUN
+frame number           ``u_sch.sch_frame_r`` (next frame's        idle, before RUN
+                       number)
+STAT_*                 ``u_reg.u_stat.g_stat[i].stat_count``      idle, after the sweep
+CH_RATE                ``u_tdc.g_chan[c].u_chan.tdc_accepted``    after the frame's first
+                       and ``tdc_dropped``                        fire, before its events
+CH_OOG                 ``u_tdc.g_chan[c].u_chan.tdc_out_of_gate`` as CH_RATE
+frame record saturated ``u_sch.sch_sat_r[b]`` (buffer b)          as CH_RATE
+frame record stall     ``u_seq.seq_stall_count``                  30 cycles into the hold
+====================== ========================================== =========================
+
 Every case checks the control outputs (laser_fire, m_axi_awvalid,
 m_axi_wvalid, m_axi_bready, pready, pslverr, irq) on every edge in reset
 from the second one, where all must be low. On the third and fourth edge
@@ -1169,6 +1258,45 @@ acquiring buffer in DRAIN, BUSY low with a write outstanding, -32,768
 taken as 32,767 by the model, FRAME_DONE with every frame record dropped,
 one timeout for a lost last-of-shot). Every copy failed on its line with
 seed 1.
+
+The counter cases were added after that. The following table gives their
+results on the bench of commit 6a441be (``make run-top.<case> SEEDS="1
+2"``, two cases at a time on a machine shared with layout runs). CPU is the
+simulator's CPU time of seed 1. The wall time was 5 to 32 times longer,
+because the layout runs took most of the machine. Every record of every
+frame was bit-exact with the model, and every preloaded STAT_* register
+read back its start value.
+
+============== ======== ====== ===============================================
+Case           Result   CPU    Note
+============== ======== ====== ===============================================
+shot_id_wrap   pass     5 s    IDs 65,532 to 65,535 and 0 to 19 on 24 fires,
+                               back to 0 once, frame 0 across the wrap
+frame_wrap     pass     25 s   frames 65,532 to 65,535, 0 and 1
+stat_saturate  pass     63 s   every counter at 0xFFFFFFFF after 4 to 180
+                               increments from 0xFFFFFFFD, IRQ_STATUS 0x37,
+                               all seven 0 after CLR_STAT
+count_saturate pass     128 s  frame 1: CH_RATE[0] 0x0000FFFF, CH_RATE[1]
+                               0xFFFF2F1C, CH_OOG[9] 0xFFFF, drops and
+                               saturated bins 65,535. Frame 2: drops 65,535
+                               from 30,180 and 40,000, CH_RATE[8] 0xFF28
+                               accepted, saturated bins 65,533. Frame 5 stall
+                               65,535, frames 4 and 6 held 1,720 and 1,693
+                               cycles
+============== ======== ====== ===============================================
+
+shot_id_wrap, frame_wrap and count_saturate passed with seeds 1 and 2, and
+seed 2 printed the same figures as seed 1. stat_saturate passed with seed
+1, and its run with seed 2 had not finished when these results were
+written, so it has no result with seed 2. An earlier build of the same
+cases, which differed only in shot_id_wrap, passed frame_wrap and
+count_saturate with seeds 1 and 2 and stat_saturate with seed 1, with the
+same figures. The timed-out part of stat_saturate ran one frame instead of
+the two it asks for, because the frames whose frame record was dropped in
+its first part count toward the frames it waits for. Its four timeouts
+still take STAT_SHOT_TMO across the limit.
+
+No check of these cases was shown to fail on a scratch copy of the bench.
 
 6.2 Random initial state
 ------------------------
