@@ -222,10 +222,17 @@ that are not failures of a stated target.
   the saturation of the STAT_* counters at 2^32 - 1 and of the CH_RATE,
   CH_OOG and frame record fields at 65,535. The outcomes of two requests
   in one cycle (Interface Specification, section 12) are not forced by any
-  top-level case, and PPROT is driven nonzero only in ``top.regs_spec``.
-- The laser model stops checking the shot spacing at every RUN of the
-  top-level cases, so only ``top.stop_run_period`` checks that a RUN within
-  CFG_PERIOD of the last fire waits for the period.
+  top-level case. PPROT is random on every access of the top-level cases,
+  but the gate-level testbench drives it at 2 on every access.
+- The laser model checks every fire against one period that the testbench
+  sets, across STOP and RUN. While a settings change is pending the
+  testbench sets the smaller of the old and the new CFG_PERIOD, so the
+  first shot of a frame with the larger period is checked only against the
+  smaller one. The spacing check starts anew at reset, and the last-of-shot
+  check skips the first fire after each RUN of the testbench (Verification
+  Plan, section 2.1). Most cases write RUN once after reset, so the
+  spacing across a RUN is checked only in the cases that write RUN again
+  after a STOP.
 - A known failure passes only with the exact failure lines of its row, so
   a bench or model change that moves a listed figure, better or worse,
   makes the case fail until its row is updated.

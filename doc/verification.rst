@@ -95,7 +95,8 @@ The following table lists the contract checks.
 Check                      Where
 ========================== =====================================================
 fire at least CFG_PERIOD   laser model
-apart
+after the previous fire,
+across STOP and RUN
 one-cycle fire strobe,     laser model
 dither and shot ID held
 shot ID from 0, +1 a fire  laser model
@@ -111,6 +112,26 @@ no fire from reset until   top testbench
 RUN and the end of the
 sweep
 ========================== =====================================================
+
+The spacing is measured between fire strobes, because a shot starts with
+its strobe (Interface Specification, section 4.1). Every fire after the
+first one since reset must come at least CFG_PERIOD cycles after the
+previous fire. No case of the specification allows a shorter spacing. The
+first shot after a RUN and the first shot of a frame held at admission
+wait for the period and may come later (sections 6.1 and 6.3). DITHER
+delays the laser pulse behind the strobe and leaves the strobe spacing as
+it is, so two laser pulses can be up to 255 ns closer than CFG_PERIOD
+cycles. The check therefore runs on across STOP and RUN in every case. It
+starts anew at reset, for which the specification gives no spacing. The
+period is the one the testbench last set. While a settings change is
+pending, the frame of the next fire is not known, so the testbench sets
+the smaller of the old and the new CFG_PERIOD. At the first fire after
+each RUN of the testbench the model prints its spacing (``LASER first
+fire after RUN``).
+
+The last-of-shot check skips the first fire after a RUN of the testbench.
+The testbench may have written a new CFG_CH_EN by then, and the model no
+longer knows the enabled channels of the previous shot's frame.
 
 The contract checker ignores a fire while the block is in reset. Flops and
 memories start from random values, and when the reset synchronizer's output
@@ -133,6 +154,15 @@ access phase. It fails on PREADY high in reset, on a
 wait state later than three edges after reset release (the Interface
 Specification allows one), on a PREADY time-out, and on unknown PSLVERR or
 PRDATA.
+
+PPROT is ignored by the block (Interface Specification, section 2), so the
+model drives a random PPROT on every transfer, held from the setup phase to
+the end of the access phase. It is drawn from a generator of its own,
+seeded from the run's seed (``+verilator+seed``) and the case name when the
+first transfer starts, so the other random streams of a case are the same
+as without it. The seed is printed with the first transfer (``APB PPROT
+seed``). ``top.regs_spec`` also forces PPROT to 7 for a read of ID and a
+write and read of CFG_GATE.
 
 By default a call is answered on the falling edge after its access phase,
 so the next call of the same process leaves at least one idle cycle. In

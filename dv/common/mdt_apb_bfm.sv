@@ -78,6 +78,39 @@ module mdt_apb_bfm (
   end
 
   // ==========================================================================
+  // PPROT, random on every access
+  // ==========================================================================
+  // PPROT has its own generator, so the stimulus streams of a case stay as
+  // they were. It is seeded from the run's seed and the case name when the
+  // first transfer starts, so every case and seed gets its own sequence.
+  mdt_rng prot_rng = new();
+  bit prot_seeded = 0;
+  longint unsigned prot_seed = 0;
+
+  function automatic longint unsigned name_hash(input string text);
+    longint unsigned hash;
+    hash = 64'hCBF2_9CE4_8422_2325;
+    for (int i = 0; i < text.len(); i++) hash = (hash ^ longint'(text[i])) * 64'h100_0000_01B3;
+    return hash;
+  endfunction
+
+  function automatic logic [2:0] next_prot();
+    if (!prot_seeded) begin
+      longint unsigned run_seed;
+      string           test_name;
+      run_seed  = 0;
+      test_name = "";
+      void'($value$plusargs("verilator+seed+%d", run_seed));
+      void'($value$plusargs("test=%s", test_name));
+      prot_seed = (run_seed * 64'h9E37_79B9_7F4A_7C15) ^ name_hash(test_name);
+      prot_rng.seed(prot_seed);
+      prot_seeded = 1;
+      $display("APB PPROT seed %016h (run seed %0d, case %s)", prot_seed, run_seed, test_name);
+    end
+    next_prot = 3'(prot_rng.next() >> 61);
+  endfunction
+
+  // ==========================================================================
   // Transfer server
   // ==========================================================================
   // Callers queue a request and wait for its ticket, so that the timing
@@ -110,7 +143,7 @@ module mdt_apb_bfm (
       paddr   <= req.addr;
       pwdata  <= req.write ? req.data : 32'hDEAD_BEEF;
       pstrb   <= req.write ? req.strb : 4'h0;
-      pprot   <= 3'b010;
+      pprot   <= next_prot();
 
       @(negedge clk);
       penable <= 1'b1;

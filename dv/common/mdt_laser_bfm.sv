@@ -53,15 +53,20 @@ module mdt_laser_bfm (
   logic [  15:0] held_id = 16'd0;
   int            min_gap = 1 << 30;
   int            reset_edges = 0;
+  bit            run_start = 0;
+  int            run_fires = 0;
+  int            run_min_gap = 1 << 30;
 
   task automatic seed_lfsr(input logic [15:0] seed);
     lfsr = seed;
   endtask
 
-  // A new RUN may come after a gap longer than any period, so spacing is
-  // only checked between fires of one run.
+  // The spacing check runs on across STOP and RUN, because no command
+  // shortens the period. The last-of-shot check skips the first fire after
+  // a RUN, because the enabled channels of the previous shot's frame are
+  // no longer known here once the testbench has written new settings.
   task automatic restart();
-    last_fire = -1;
+    run_start = 1;
   endtask
 
   initial begin
@@ -99,12 +104,27 @@ module mdt_laser_bfm (
           dv_fail($sformatf("shot ID %0d, expected %0d", laser_shot_id, next_id));
         if (last_fire >= 0) begin
           if (spacing_check && cycle - last_fire < period)
-            dv_fail($sformatf("fire spacing %0d below period %0d", cycle - last_fire, period));
-          if (((chen & ~no_last_ok) & ~(got_last | tdc_last)) != '0)
+            dv_fail($sformatf(
+                    "fire spacing %0d below period %0d%s",
+                    cycle - last_fire,
+                    period,
+                    run_start ? " at the first fire after RUN" : ""
+                    ));
+          if (!run_start && ((chen & ~no_last_ok) & ~(got_last | tdc_last)) != '0)
             dv_fail($sformatf("fire before last-of-shot, channels %h", chen & ~(got_last | tdc_last)
                     ));
           if (cycle - last_fire < min_gap) min_gap = cycle - last_fire;
+
+          // first fire of a run
+          if (run_start) begin
+            $display(
+                "LASER first fire after RUN at cycle %0d, %0d cycles after the previous fire, period %0d",
+                cycle, cycle - last_fire, period);
+            run_fires++;
+            if (cycle - last_fire < run_min_gap) run_min_gap = cycle - last_fire;
+          end
         end
+        run_start = 0;
         case (dither_check)
           1: if (laser_dither !== 8'd0) dv_fail("dither not zero with DITHER clear");
           2:
