@@ -232,7 +232,15 @@ that are not failures of a stated target.
   check skips the first fire after each RUN of the testbench (Verification
   Plan, section 2.1). Most cases write RUN once after reset, so the
   spacing across a RUN is checked only in the cases that write RUN again
-  after a STOP.
+  after a STOP. With seed 1 on commit 8757512 (the runner of ``make
+  run-top.<case>``, two cases at a time) 35 of the 68 top-level cases ran
+  before the time set for the run was up. 34 passed, and
+  ``top.dark_tail_512`` failed with exactly its listed figures. The
+  first fire after a RUN came exactly CFG_PERIOD (4,000 cycles) after the
+  previous fire in ``top.stop_run_period``, and 5,528 to 21,176 cycles
+  after it in ``regs_back_to_back``, ``ring_write_frame_end`` and
+  ``coded_stop_2048``. The other 33 cases, ``long_random`` among them, have
+  not run with these models.
 - A known failure passes only with the exact failure lines of its row, so
   a bench or model change that moves a listed figure, better or worse,
   makes the case fail until its row is updated.
