@@ -238,11 +238,25 @@ that are not failures of a stated target.
   saturated field cannot pass 32,768 in the shipped build (16 channels of
   2,048 bins), so its limit is reached only in this way. The outcomes of two
   requests in one cycle (Interface Specification, section 12) are not forced
-  by any top-level case, and PPROT is driven nonzero only in
-  ``top.regs_spec``.
-- The laser model stops checking the shot spacing at every RUN of the
-  top-level cases, so only ``top.stop_run_period`` checks that a RUN within
-  CFG_PERIOD of the last fire waits for the period.
+  by any top-level case. PPROT is random on every access of the top-level
+  cases, but the gate-level testbench drives it at 2 on every access.
+- The laser model checks every fire against one period that the testbench
+  sets, across STOP and RUN. While a settings change is pending the
+  testbench sets the smaller of the old and the new CFG_PERIOD, so the
+  first shot of a frame with the larger period is checked only against the
+  smaller one. The spacing check starts anew at reset, and the last-of-shot
+  check skips the first fire after each RUN of the testbench (Verification
+  Plan, section 2.1). Most cases write RUN once after reset, so the
+  spacing across a RUN is checked only in the cases that write RUN again
+  after a STOP. With seed 1 on commit 8757512 (the runner of ``make
+  run-top.<case>``, two cases at a time) 35 of the 68 top-level cases ran
+  before the time set for the run was up. 34 passed, and
+  ``top.dark_tail_512`` failed with exactly its listed figures. The
+  first fire after a RUN came exactly CFG_PERIOD (4,000 cycles) after the
+  previous fire in ``top.stop_run_period``, and 5,528 to 21,176 cycles
+  after it in ``regs_back_to_back``, ``ring_write_frame_end`` and
+  ``coded_stop_2048``. The other 33 cases, ``long_random`` among them, have
+  not run with these models.
 - A known failure passes only with the exact failure lines of its row, so
   a bench or model change that moves a listed figure, better or worse,
   makes the case fail until its row is updated.
