@@ -258,4 +258,9 @@ CR-24 The inputs of ``mdt_wr`` from flip-flops of   layout       A flop-input cl
       other units had the 0 ns minimum and 5 ns                  and 0.3 ns minimum, and a larger hold       RAM stages with the margin (met); the run of
       maximum of a block port, which stacked hold                margin for units with SRAM data inputs      ``mdt_wr`` has not finished (known issue K6)
       buffers on setup paths
+CR-25 A CODED frame with one enabled channel fed    data         The feeder of an empty lane flushes the     ``sch.tpl_one_channel``, ``a_tpl_followed`` of
+      its template job to both lanes, and the empty              template job fed to it, and the lane        ``mdt_sch_chk``, top-level cases of one-channel
+      lane had no flush behind it, so lane 1 stored              amount of such a frame is that flush        template frames (Verification Plan, section 6)
+      a template spectrum formed with the next
+      job's settings
 ===== ============================================= ============ =========================================== ==============================================================
