@@ -220,9 +220,20 @@ that are not failures of a stated target.
   few minutes (about 1,000 cycles a second on the shared
   machine): the shot ID wrap after 65,536 fires, the 16-bit frame number,
   the saturation of the STAT_* counters at 2^32 - 1 and of the CH_RATE,
-  CH_OOG and frame record fields at 65,535. The outcomes of two requests
-  in one cycle (Interface Specification, section 12) are not forced by any
-  top-level case, and PPROT is driven nonzero only in ``top.regs_spec``.
+  CH_OOG and frame record fields at 65,535. PPROT is driven nonzero only in
+  ``top.regs_spec``.
+- The meet cases force the outcomes of two requests in one cycle
+  (Interface Specification, section 12) at the top level, but they find
+  the edge of each internal event from the ports on two assumptions: irq
+  follows IRQ_STATUS by a fixed delay, and a register whose read right
+  behind a write sees the write has the read lag of IRQ_STATUS, because
+  such a read cannot tell a lag of 0 from 1 (Verification Plan, section 6). The preparation of a frame while
+  running is located only by the offset at which a setting write stops
+  being taken, so ``top.meet_prepare_next`` checks that CFG_LOCK and STOP
+  switch at the same offset, not the offset itself. The records of the two
+  lanes in one cycle, RUN against a preparation and the ring-full check's
+  use of a new RING_TAIL from the next cycle are not forced, for the
+  reasons given in the same section.
 - The laser model stops checking the shot spacing at every RUN of the
   top-level cases, so only ``top.stop_run_period`` checks that a RUN within
   CFG_PERIOD of the last fire waits for the period.

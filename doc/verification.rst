@@ -863,6 +863,110 @@ tdc_lost_last              Directed events, channel 4 silent on shot 4:
                            frame 0 only, every record bit-exact.
 ========================== =================================================
 
+The cases of the following table make two requests of the Interface
+Specification, section 12, meet in one cycle. The cycle of the internal
+event is not seen at the ports, so each case places one firmware access per
+event at every edge of a window around it and judges each point by its
+offset from the edge on which the event takes effect. A write takes effect
+on the edge that ends its access phase. irq follows IRQ_STATUS with a fixed
+delay, which the fall of irq after a W1C write of a pending cause gives, so
+a cause is raised on its irq rise less that delay. A read sees a register a
+fixed number of edges late (its read lag), so a register changes on the
+edge of its read threshold less one and less the lag. Reads of IRQ_STATUS
+around the raise of a cause give the lag of IRQ_STATUS. For another
+register the lag comes from reads 2, 3 and 4 edges after a write that
+changes it (CLR_STAT for STAT_AXI_ERR, RING_BASE while idle for RING_HEAD,
+STOP for STATUS.RUNNING). A read 2 edges after a write cannot tell a lag of
+0 from 1, and then the lag of IRQ_STATUS is taken. A case fails when a delay differs between points,
+when the reads around an event do not split into one run before it and one
+after it, or when no point of a pair met its event in the same cycle. Each
+case prints the edges it found (``MEET-EDGES``) and the points that met
+their event (``MEET-COUNT``). The memory answers every burst 24 cycles
+after its last beat, without stalls, and the last shot of every frame is
+dark, with the lone last-of-shot of every channel 31 cycles after the fire.
+The frames are PULSE or CODED at 256 bins with channels 0 and 4 and every
+record is compared bit-exactly with the model.
+
+========================== =================================================
+Case                       Scenario and checks
+========================== =================================================
+meet_response              One burst at a time is answered with SLVERR,
+                           which raises AXI_ERR, counts in STAT_AXI_ERR and
+                           moves RING_HEAD. At every edge from 3 before to
+                           8 after the expected response six probes, each
+                           on its own response: reads of IRQ_STATUS,
+                           STAT_AXI_ERR and RING_HEAD (the thresholds), a
+                           W1C write of AXI_ERR, CLR_STAT and a RING_TAIL
+                           write of the records read since the last one.
+                           AXI_ERR must stay set after a W1C write on or
+                           before its raise edge and be clear after a later
+                           one. STAT_AXI_ERR (at least 4 before) must read
+                           1 after a CLR_STAT before the count edge and 0
+                           after one on or after it. After a RING_TAIL
+                           write RING_TAIL must read the written value and
+                           RING_HEAD the value after the response. A
+                           RING_HEAD read or RING_TAIL write is kept only
+                           when no other response comes within 12 edges
+                           before the armed one or before the RING_HEAD
+                           read after it. One more frame after a CLR_STAT
+                           while idle for the statistics checks.
+meet_prepare_first         After a reset the settings, the ring and RUN are
+                           written in the sweep, so the first frame is
+                           prepared when the sweep ends and STATUS.BUSY
+                           rises with it. The read lag comes from reads of
+                           IRQ_STATUS around 12 error responses first. Nine
+                           edges around the first BUSY seen by reads back to
+                           back, each with a reset for each of: a STATUS
+                           read (the BUSY threshold gives the preparation
+                           edge), STOP (a whole frame of 4 shots on or after
+                           the preparation edge, no fire before it) and a
+                           CFG_PERIOD write from 300 to 400 (a first fire
+                           gap of 300 on or after the preparation edge and
+                           400 before it, CFG_PERIOD reading 400 and a gap
+                           of 400 in the second frame).
+meet_prepare_next          While running, the next frame is prepared a
+                           fixed time after the last fire of a frame, which
+                           no port shows. A search finds the offset from
+                           the last fire from which a CFG_PERIOD write is no
+                           longer taken by the next frame. At nine offsets
+                           around it: a CFG_PERIOD write, CFG_LOCK set after
+                           a CFG_PERIOD write that the last snapshot does
+                           not hold (the next frame has the new period when
+                           the lock came too late and the last one
+                           otherwise, and the frame after it repeats the
+                           snapshot under the lock), and STOP (the next
+                           frame runs whole or not at all). Section 12 has
+                           none of the three seen by a preparation in its
+                           cycle, so all three must switch at one offset,
+                           which is taken as the preparation edge.
+meet_template              CODED, two 32-chip templates that LOAD_TPL swaps.
+                           A LOAD_TPL while frame k acquires makes the
+                           spectrum stale, so frame k + 1 gets a template
+                           job a fixed time after the last fire of frame k.
+                           STATUS.TPL_JOB read thresholds less the read lag
+                           give the edges on which the job starts and ends.
+                           At eight edges around each, a STATUS read and a
+                           LOAD_TPL. LOAD_TPL must get PSLVERR from the edge
+                           after the start up to the end edge and be taken
+                           before the start and after the end. In the cycle
+                           of the start either outcome is taken. The model
+                           gives frame k + 1 the template of an accepted
+                           LOAD_TPL before the start, and the next frame the
+                           one accepted after the end, so the records show
+                           which buffer the job read.
+========================== =================================================
+
+Three pairs of section 12 are not forced. The cycle in which a lane offers
+a record is not seen at the ports, so no case can tell whether the records
+of the two lanes met, although the symmetric channels of tdc_distinct_rate
+and of the meet cases make it likely. RUN can meet a preparation only while
+the block is running, where RUN is ignored. The ring-full check's use of
+the new RING_TAIL from the next cycle matters only for a record that
+reaches the head of the record FIFO in that cycle with the ring full, and
+that cycle is not seen at the ports either. meet_template does not check
+that a LOAD_TPL taken before a job start leaves the spectrum stale, because
+every point loads the next template before the next frame.
+
 Every case checks the control outputs (laser_fire, m_axi_awvalid,
 m_axi_wvalid, m_axi_bready, pready, pslverr, irq) on every edge in reset
 from the second one, where all must be low. On the third and fourth edge

@@ -2600,7 +2600,7 @@ endtask
 function automatic bit spec_case_known(input string name);
   return name inside {"regs_spec", "irq_causes", "axi_decerr", "axi_exokay", "ring_base_4k",
                       "stop_run_period", "chen_silent", "axi_stall_long", "tpl_signext",
-                      "ring_min", "tdc_lost_last"};
+                      "ring_min", "tdc_lost_last"} || meet_case_known(name);
 endfunction
 
 task automatic spec_case_run(input string name);
@@ -2616,6 +2616,1130 @@ task automatic spec_case_run(input string name);
     "tpl_signext": case_tpl_signext();
     "ring_min": case_ring_min();
     "tdc_lost_last": case_tdc_lost_last();
-    default: dv_fail({"no interface case ", name});
+    default:
+    if (meet_case_known(name)) meet_case_run(name);
+    else dv_fail({"no interface case ", name});
+  endcase
+endtask
+
+// ============================================================================
+// Concurrent requests
+// ============================================================================
+// Two requests of the Interface Specification, section 12, made to meet in
+// one cycle. Edges are counted from time 0. A write takes effect on the edge
+// that ends its access phase. The firmware access is swept over a window of
+// edges around the internal event, and each point is judged by its offset
+// from the edge on which the event takes effect.
+//
+// That edge is found at the ports. irq follows IRQ_STATUS by a fixed delay,
+// shown by the fall after a W1C write, so a cause is raised on the irq rise
+// less that delay. A read sees a register a fixed number of edges late (its
+// read lag), so a register changes on its read threshold less one and less
+// the lag. Reads 2, 3 and 4 edges after a write that changes the register
+// give a lag of 2 or more. A read 2 edges after cannot tell 0 from 1, and
+// then the lag of IRQ_STATUS is taken, which irq gives.
+localparam MEET_DELAY = 24;
+localparam MEET_FIRST = -3;
+localparam MEET_LAST = 8;
+
+localparam MEET_READ_IRQ = 0;
+localparam MEET_READ_STAT = 1;
+localparam MEET_READ_HEAD = 2;
+localparam MEET_W1C = 3;
+localparam MEET_CLR = 4;
+localparam MEET_TAIL = 5;
+localparam MEET_KINDS = 6;
+
+// ----------------------------------------------------------------------------
+// Port monitor
+// ----------------------------------------------------------------------------
+int         meet_edge = 0;
+int         meet_release = 0;
+bit         meet_in_reset = 0;
+int         meet_transfers = 0;
+int         meet_access         [int];
+int         meet_aws = 0;
+int         meet_aw_edge        [int];
+int         meet_aw_records     [int];
+int         meet_wlasts = 0;
+int         meet_wlast_edge     [int];
+int         meet_responses = 0;
+int         meet_resp_edge      [int];
+logic [1:0] meet_resp_code      [int];
+int         meet_answered = 0;
+int         meet_answered_after [int];
+int         meet_fires = 0;
+int         meet_fire_edge      [int];
+int         meet_irq_rise       [$];
+int         meet_irq_fall       [$];
+bit         meet_irq_level = 0;
+
+always @(posedge clk) begin
+  meet_edge = meet_edge + 1;
+  if (!rst_n) begin
+    meet_in_reset  = 1;
+    meet_aws       = 0;
+    meet_wlasts    = 0;
+    meet_responses = 0;
+    meet_answered  = 0;
+    meet_fires     = 0;
+  end else begin
+    if (meet_in_reset) meet_release = meet_edge;
+    meet_in_reset = 0;
+    if (psel && penable && pready === 1'b1) begin
+      meet_access[meet_transfers] = meet_edge;
+      meet_transfers++;
+    end
+    if (awvalid === 1'b1 && awready === 1'b1) begin
+      meet_aw_edge[meet_aws]    = meet_edge;
+      meet_aw_records[meet_aws] = (int'(awlen) + 1) / 2;
+      meet_aws++;
+    end
+    if (wvalid === 1'b1 && wready === 1'b1 && wlast === 1'b1) begin
+      meet_wlast_edge[meet_wlasts] = meet_edge;
+      meet_wlasts++;
+    end
+    if (bvalid === 1'b1 && bready === 1'b1) begin
+      meet_resp_edge[meet_responses] = meet_edge;
+      meet_resp_code[meet_responses] = bresp;
+      if (meet_aw_records.exists(meet_responses)) meet_answered += meet_aw_records[meet_responses];
+      meet_answered_after[meet_responses] = meet_answered;
+      meet_responses++;
+    end
+    if (laser_fire === 1'b1) begin
+      meet_fire_edge[meet_fires] = meet_edge;
+      meet_fires++;
+    end
+  end
+  if (irq === 1'b1 && !meet_irq_level) meet_irq_rise.push_back(meet_edge);
+  if (irq === 1'b0 && meet_irq_level) meet_irq_fall.push_back(meet_edge);
+  meet_irq_level = (irq === 1'b1);
+end
+
+// One transfer whose access phase ends on edge `at`. ended is the edge it
+// really ended on, or -1 when `at` was too near to reach.
+task automatic meet_transfer_at(input int at, input bit write, input logic [11:0] addr,
+                                input logic [31:0] data, output logic [31:0] rdata,
+                                output bit err, output int ended);
+  int ticket;
+  ended = -1;
+  rdata = '0;
+  err   = 0;
+  if (meet_edge >= at - 2) return;
+  do begin
+    @(posedge clk);
+    #1;
+  end while (meet_edge < at - 2);
+  if (u_apb.req_q.size() != 0 || u_apb.completed != u_apb.issued)
+    dv_fail("APB model busy at a timed access");
+  ticket = meet_transfers;
+  u_apb.transfer(write, addr, data, write ? 4'hF : 4'h0, rdata, err);
+  ended = meet_access[ticket];
+endtask
+
+// Waits for the next fire and returns its edge
+task automatic meet_next_fire(output int at);
+  int fires, waited;
+  fires  = meet_fires;
+  waited = 0;
+  while (meet_fires == fires) begin
+    @(negedge clk);
+    waited++;
+    if (waited > 200000) dv_fail("no fire in 200,000 cycles");
+  end
+  at = meet_fire_edge[fires];
+endtask
+
+// Least offset from which the seen flags are all set, with every lower
+// offset unseen. Returns 0 when the flags do not split that way.
+function automatic bit meet_split(input int offsets[$], input bit seen[$], output int threshold);
+  int least_seen, most_unseen;
+  least_seen  = 1 << 20;
+  most_unseen = -(1 << 20);
+  foreach (offsets[i])
+    if (seen[i]) least_seen = (offsets[i] < least_seen) ? offsets[i] : least_seen;
+    else most_unseen = (offsets[i] > most_unseen) ? offsets[i] : most_unseen;
+  threshold = least_seen;
+  return least_seen == most_unseen + 1;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Probes at an armed error response
+// ----------------------------------------------------------------------------
+typedef struct {
+  int          kind;
+  int          resp;
+  int          op;
+  logic [31:0] value;
+  logic [31:0] irq_after;
+  logic [31:0] stat_before;
+  logic [31:0] stat_after;
+  logic [31:0] head_after;
+  logic [31:0] tail_after;
+  int          tail_before;
+  int          tail_written;
+  int          head_old;
+  int          head_new;
+  int          rise;
+} meet_point_t;
+
+meet_point_t meet_points    [$];
+int          meet_delays    [$];
+logic [31:0] meet_stat = 0;
+int          meet_ring_base = 0;
+int          meet_lost = 0;
+
+// The next burst is answered with SLVERR, which raises AXI_ERR, counts in
+// STAT_AXI_ERR and moves RING_HEAD. The access of the probe is placed
+// `offset` edges from the expected response. A point whose response has
+// another response within 12 edges before it or before the RING_HEAD read
+// after it is not kept, because that one moves RING_HEAD as well.
+task automatic meet_probe(input int kind, input int offset, output bit kept);
+  meet_point_t p;
+  int target, waited, due, ticket, cleared, isolated;
+  logic [31:0] v;
+  bit err;
+  p.kind        = kind;
+  p.value       = '0;
+  p.rise        = -1;
+  p.tail_before  = 0;
+  p.tail_written = 0;
+  kept           = 0;
+  if (kind == MEET_TAIL) begin
+    u_apb.rd(MDT_ADDR_RING_TAIL, v);
+    p.tail_before = int'(v);
+  end
+
+  @(negedge clk);
+  target         = meet_aws;
+  u_mem.err_next = 1;
+  waited         = 0;
+  while (meet_aws <= target || meet_wlasts <= target) begin
+    @(negedge clk);
+    waited++;
+    if (waited > 100000) dv_fail("no burst for an armed error response in 100,000 cycles");
+  end
+  due = (meet_aw_edge[target] > meet_wlast_edge[target]) ? meet_aw_edge[target] :
+                                                           meet_wlast_edge[target];
+  due = due + MEET_DELAY + 1;
+
+  if (kind == MEET_TAIL) begin
+    ring_drain_memory();
+    p.tail_written = ring_tail;
+  end
+  p.stat_before = meet_stat;
+  case (kind)
+    MEET_READ_IRQ:  meet_transfer_at(due + offset, 0, MDT_ADDR_IRQ_STATUS, 0, p.value, err, p.op);
+    MEET_READ_STAT: meet_transfer_at(due + offset, 0, MDT_ADDR_STAT_AXIERR, 0, p.value, err, p.op);
+    MEET_READ_HEAD: meet_transfer_at(due + offset, 0, MDT_ADDR_RING_HEAD, 0, p.value, err, p.op);
+    MEET_W1C:
+    meet_transfer_at(due + offset, 1, MDT_ADDR_IRQ_STATUS, 32'h1 << MDT_IRQ_AXI_ERR, v, err, p.op);
+    MEET_CLR: meet_transfer_at(due + offset, 1, MDT_ADDR_CMD, 32'h1 << MDT_CMD_CLR_STAT, v, err, p.op);
+    default: meet_transfer_at(due + offset, 1, MDT_ADDR_RING_TAIL, p.tail_written, v, err, p.op);
+  endcase
+  if (err) dv_fail($sformatf("PSLVERR on the access of probe kind %0d", kind));
+  if (kind == MEET_TAIL && p.op < 0) u_apb.wr(MDT_ADDR_RING_TAIL, p.tail_written);
+
+  waited = 0;
+  while (meet_responses <= target) begin
+    @(negedge clk);
+    waited++;
+    if (waited > 20000) dv_fail("armed burst not answered in 20,000 cycles");
+  end
+  p.resp = meet_resp_edge[target];
+  if (meet_resp_code[target] == 2'b00) dv_fail("armed burst answered OKAY");
+  while (meet_edge < p.resp + MEET_DELAY) @(negedge clk);
+
+  // results, RING_HEAD last
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, p.irq_after);
+  u_apb.rd(MDT_ADDR_STAT_AXIERR, p.stat_after);
+  u_apb.rd(MDT_ADDR_RING_TAIL, p.tail_after);
+  ticket = meet_transfers;
+  u_apb.rd(MDT_ADDR_RING_HEAD, p.head_after);
+  meet_stat  = p.stat_after;
+  p.head_new = (meet_answered_after[target] - meet_ring_base) % ring_size_q;
+  p.head_old = (meet_answered_after[target] - meet_aw_records[target] - meet_ring_base) % ring_size_q;
+  isolated   = (target == 0 || meet_resp_edge[target-1] < p.resp - 12) &&
+               (meet_responses == target + 1 || meet_resp_edge[target+1] > meet_access[ticket]);
+  foreach (meet_irq_rise[i])
+    if (p.rise < 0 && meet_irq_rise[i] >= p.resp - 4 && meet_irq_rise[i] <= p.resp + MEET_DELAY)
+      p.rise = meet_irq_rise[i];
+
+  // AXI_ERR cleared for the next probe; irq falls a fixed delay after it
+  if (p.irq_after[MDT_IRQ_AXI_ERR]) begin
+    int fall;
+    ticket = meet_transfers;
+    u_apb.wr(MDT_ADDR_IRQ_STATUS, 32'h1 << MDT_IRQ_AXI_ERR);
+    cleared = meet_access[ticket];
+    repeat (8) @(negedge clk);
+    fall = -1;
+    foreach (meet_irq_fall[i])
+      if (fall < 0 && meet_irq_fall[i] > cleared && meet_irq_fall[i] <= cleared + 8)
+        fall = meet_irq_fall[i];
+    if (fall < 0) dv_fail("irq did not fall within 8 edges of the W1C write of AXI_ERR");
+    meet_delays.push_back(fall - cleared);
+  end
+  u_apb.rd(MDT_ADDR_IRQ_STATUS, v);
+  if (v[MDT_IRQ_AXI_ERR] || irq !== 1'b0)
+    dv_fail($sformatf("IRQ_STATUS %02h irq %b after clearing AXI_ERR", v, irq));
+
+  if (p.op < 0 || (!isolated && (kind == MEET_READ_HEAD || kind == MEET_TAIL))) begin
+    meet_lost++;
+    return;
+  end
+  meet_points.push_back(p);
+  kept = 1;
+endtask
+
+// Every offset of the window for the given kinds, each retried until a
+// point is kept
+task automatic meet_sweep(input int kinds[$]);
+  for (int offset = MEET_FIRST; offset <= MEET_LAST; offset++) begin
+    foreach (kinds[i]) begin
+      bit kept;
+      int tries;
+      tries = 0;
+      do begin
+        meet_probe(kinds[i], offset, kept);
+        tries++;
+      end while (!kept && tries < 8);
+      if (!kept) dv_fail($sformatf("probe kind %0d offset %0d not kept in 8 tries", kinds[i], offset));
+    end
+    fw_poll();
+  end
+endtask
+
+// irq delay, raise edge of the cause and read lag from the probes so far
+task automatic meet_edges(output int delay, output int raise, output int irq_read, output int lag);
+  int offsets[$];
+  bit seen[$];
+  int rises[$];
+  if (meet_delays.size() == 0) dv_fail("no W1C write of a pending cause, irq delay unknown");
+  delay = meet_delays[0];
+  foreach (meet_delays[i])
+    if (meet_delays[i] != delay)
+      dv_fail($sformatf("irq falls %0d and %0d edges after a W1C write", delay, meet_delays[i]));
+  foreach (meet_points[i]) if (meet_points[i].rise >= 0) rises.push_back(meet_points[i].rise - meet_points[i].resp);
+  if (rises.size() == 0) dv_fail("no irq rise after an error response");
+  foreach (rises[i])
+    if (rises[i] != rises[0])
+      dv_fail($sformatf("irq rises %0d and %0d edges after an error response", rises[0], rises[i]));
+  raise = rises[0] - delay;
+  foreach (meet_points[i])
+    if (meet_points[i].kind == MEET_READ_IRQ) begin
+      offsets.push_back(meet_points[i].op - meet_points[i].resp);
+      seen.push_back(meet_points[i].value[MDT_IRQ_AXI_ERR]);
+    end
+  if (!meet_split(offsets, seen, irq_read))
+    dv_fail("reads of IRQ_STATUS around the response do not split into unseen and seen");
+  lag = irq_read - raise - 1;
+  $display("MEET-EDGES irq delay %0d, AXI_ERR raised %0d edges after the response, read threshold %0d, read lag %0d",
+           delay, raise, irq_read, lag);
+  if (lag < 0 || lag > 1) dv_fail($sformatf("read lag %0d outside 0 and 1, the edge model fails", lag));
+endtask
+
+// A write and one read `gap` edges after it. visible is whether the read
+// saw the write, changed whether a later read shows that it took effect.
+task automatic meet_lag_trial(input logic [11:0] waddr, input logic [31:0] wdata,
+                              input logic [11:0] raddr, input logic [31:0] mask, input int gap,
+                              output bit changed, output bit visible);
+  logic [31:0] prior, seen, later, v;
+  bit err, read_err;
+  int ticket, written, read_at;
+  u_apb.rd(raddr, prior);
+  ticket = meet_transfers;
+  if (gap == 2) begin
+    fork
+      u_apb.transfer(1'b1, waddr, wdata, 4'hF, v, err);
+      begin
+        #1;
+        u_apb.transfer(1'b0, raddr, 32'h0, 4'h0, seen, read_err);
+      end
+    join
+    written = meet_access[ticket];
+    read_at = meet_access[ticket+1];
+  end else begin
+    u_apb.transfer(1'b1, waddr, wdata, 4'hF, v, err);
+    written = meet_access[ticket];
+    meet_transfer_at(written + gap, 0, raddr, 0, seen, read_err, read_at);
+  end
+  if (err || read_err) dv_fail($sformatf("PSLVERR in a read-lag trial of %03h", raddr));
+  if (read_at - written != gap)
+    dv_fail($sformatf("read-lag trial read %0d edges after the write, %0d planned", read_at - written,
+                      gap));
+  u_apb.rd(raddr, later);
+  changed = ((later & mask) != (prior & mask));
+  visible = ((seen & mask) == (later & mask));
+endtask
+
+// Brings the register of a read-lag trial into a state the write changes
+task automatic meet_lag_ready(input logic [11:0] raddr);
+  logic [31:0] v;
+  bit kept;
+  int waited;
+  case (raddr)
+    MDT_ADDR_STAT_AXIERR: begin
+      u_apb.rd(raddr, meet_stat);
+      if (meet_stat == 0) meet_probe(MEET_READ_STAT, MEET_LAST, kept);
+    end
+    MDT_ADDR_IRQ_STATUS: begin
+      waited = 0;
+      do begin
+        repeat (50) @(negedge clk);
+        u_apb.rd(raddr, v);
+        waited += 50;
+        if (waited > 200000) dv_fail("FRAME_DONE not raised in 200,000 cycles");
+      end while (!v[MDT_IRQ_FRAME_DONE]);
+    end
+    MDT_ADDR_STATUS: begin
+      u_apb.rd(raddr, v);
+      if (!v[MDT_STATUS_RUNNING]) start_run();
+    end
+    default: begin
+      stop_and_drain();
+      u_apb.rd(raddr, v);
+      if (v == 0) begin
+        start_run();
+        run_frames(1);
+        stop_and_drain();
+      end
+    end
+  endcase
+endtask
+
+// Read lag of a register from write-read trials
+task automatic meet_lag_of(input string name, input logic [11:0] waddr, input logic [31:0] wdata,
+                           input logic [11:0] raddr, input logic [31:0] mask, input int irq_lag,
+                           output int lag);
+  lag = -1;
+  for (int gap = 2; gap <= 4 && lag < 0; gap++) begin
+    bit changed, visible;
+    int tries;
+    tries = 0;
+    do begin
+      meet_lag_ready(raddr);
+      meet_lag_trial(waddr, wdata, raddr, mask, gap, changed, visible);
+      if (raddr == MDT_ADDR_RING_HEAD) begin
+        ring_follow(ring_base_q, ring_size_q);
+        meet_ring_base = meet_answered;
+      end
+      tries++;
+    end while (!changed && tries < 10);
+    if (!changed) dv_fail($sformatf("write of %03h never changed %s", waddr, name));
+    $display("MEET-LAG %s read %0d edges after the write: %s", name, gap,
+             visible ? "seen" : "not seen");
+    if (visible) lag = (gap == 2) ? irq_lag : gap - 1;
+  end
+  if (lag < 0) dv_fail($sformatf("%s not seen 4 edges after a write", name));
+  $display("MEET-LAG %s read lag %0d", name, lag);
+endtask
+
+// ----------------------------------------------------------------------------
+// W1C, CLR_STAT and RING_TAIL against a write response
+// ----------------------------------------------------------------------------
+task automatic meet_response_judge(input int stat_lag, input int head_lag);
+  int delay, raise, irq_read, lag, stat_read, head_read, stat_edge, head_edge;
+  int met_w1c, met_clr, met_tail, moved;
+  int offsets[$];
+  bit seen[$];
+  meet_edges(delay, raise, irq_read, lag);
+
+  // read thresholds of STAT_AXI_ERR and RING_HEAD
+  foreach (meet_points[i])
+    if (meet_points[i].kind == MEET_READ_STAT) begin
+      if (meet_points[i].value != meet_points[i].stat_before &&
+          meet_points[i].value != meet_points[i].stat_before + 1)
+        dv_fail_late($sformatf("STAT_AXI_ERR read %0d around a response, %0d or %0d expected",
+                               meet_points[i].value, meet_points[i].stat_before,
+                               meet_points[i].stat_before + 1));
+      offsets.push_back(meet_points[i].op - meet_points[i].resp);
+      seen.push_back(meet_points[i].value != meet_points[i].stat_before);
+    end
+  if (!meet_split(offsets, seen, stat_read))
+    dv_fail("reads of STAT_AXI_ERR around the response do not split into unseen and seen");
+  offsets.delete();
+  seen.delete();
+  foreach (meet_points[i])
+    if (meet_points[i].kind == MEET_READ_HEAD) begin
+      if (meet_points[i].value != meet_points[i].head_old &&
+          meet_points[i].value != meet_points[i].head_new)
+        dv_fail_late($sformatf("RING_HEAD read %0d around a response, %0d or %0d expected",
+                               meet_points[i].value, meet_points[i].head_old,
+                               meet_points[i].head_new));
+      offsets.push_back(meet_points[i].op - meet_points[i].resp);
+      seen.push_back(meet_points[i].value == meet_points[i].head_new);
+    end
+  if (!meet_split(offsets, seen, head_read))
+    dv_fail("reads of RING_HEAD around the response do not split into unseen and seen");
+  stat_edge = stat_read - 1 - stat_lag;
+  head_edge = head_read - 1 - head_lag;
+  $display("MEET-EDGES STAT_AXI_ERR counts %0d and RING_HEAD moves %0d edges after the response",
+           stat_edge, head_edge);
+
+  // each access against the edge of its event
+  met_w1c  = 0;
+  met_clr  = 0;
+  met_tail = 0;
+  moved    = 0;
+  foreach (meet_points[i]) begin
+    meet_point_t p;
+    int at;
+    p = meet_points[i];
+    case (p.kind)
+      MEET_W1C: begin
+        at = p.op - (p.resp + raise);
+        met_w1c += (at == 0);
+        $display("MEET W1C of AXI_ERR %0d edges from its raise: IRQ_STATUS %02h", at, p.irq_after);
+        if (p.irq_after[MDT_IRQ_AXI_ERR] != (at <= 0))
+          dv_fail_late($sformatf("W1C of AXI_ERR %0d edges from its raise: AXI_ERR %0d, %0d expected",
+                                 at, p.irq_after[MDT_IRQ_AXI_ERR], at <= 0));
+      end
+      MEET_CLR: begin
+        at = p.op - (p.resp + stat_edge);
+        met_clr += (at == 0);
+        $display("MEET CLR_STAT %0d edges from the STAT_AXI_ERR count: %0d before, %0d after", at,
+                 p.stat_before, p.stat_after);
+        if (p.stat_after != ((at < 0) ? 1 : 0))
+          dv_fail_late($sformatf("CLR_STAT %0d edges from the STAT_AXI_ERR count: STAT_AXI_ERR %0d, %0d expected",
+                                 at, p.stat_after, (at < 0) ? 1 : 0));
+        if (p.stat_before == 0) dv_fail("CLR_STAT probe with STAT_AXI_ERR already 0");
+      end
+      MEET_TAIL: begin
+        at = p.op - (p.resp + head_edge);
+        met_tail += (at == 0);
+        moved += (p.tail_written != p.tail_before);
+        $display("MEET RING_TAIL %0d edges from the RING_HEAD update: tail %0d to %0d reads %0d, head %0d to %0d reads %0d",
+                 at, p.tail_before, p.tail_written, p.tail_after, p.head_old, p.head_new, p.head_after);
+        if (p.tail_after != p.tail_written || p.head_after != p.head_new)
+          dv_fail_late($sformatf("RING_TAIL write %0d edges from the RING_HEAD update: RING_TAIL %0d RING_HEAD %0d, %0d and %0d expected",
+                                 at, p.tail_after, p.head_after, p.tail_written, p.head_new));
+      end
+      default: ;
+    endcase
+  end
+  $display("MEET-COUNT W1C %0d, CLR_STAT %0d, RING_TAIL %0d points in the cycle of their event; %0d tail writes moved the tail; %0d probes not kept",
+           met_w1c, met_clr, met_tail, moved, meet_lost);
+  if (met_w1c == 0 || met_clr == 0 || met_tail == 0)
+    dv_fail_late("a request never met its event in the same cycle");
+  if (moved == 0) dv_fail_late("no RING_TAIL write moved the tail");
+endtask
+
+function automatic mdt_cfg_t meet_cfg();
+  mdt_cfg_t cfg;
+  cfg        = pulse_cfg(MDT_SIZE_256, 0);
+  cfg.mode   = 3'b000;
+  cfg.shots  = 4;
+  cfg.period = 300;
+  cfg.chen   = 16'h0011;
+  return cfg;
+endfunction
+
+// Fixed response delay, no stalls, lone last-of-shot at a fixed time. The
+// last shot of a frame is dark, so that no event waits in a FIFO when the
+// frame closes and the next preparation keeps its distance from the fire.
+task automatic meet_setup(input mdt_cfg_t cfg);
+  configure(cfg);
+  ring_setup(RING_BASE, 1024);
+  meet_ring_base     = meet_answered;
+  u_mem.aw_stall_pct = 0;
+  u_mem.w_stall_pct  = 0;
+  u_mem.b_delay_min  = MEET_DELAY;
+  u_mem.b_delay_max  = 0;
+  u_lat.enforce      = 0;
+  u_apb.wr(MDT_ADDR_IRQ_ENABLE, 32'h1 << MDT_IRQ_AXI_ERR);
+  photons_default(cfg, 3.0, 10.0);
+  u_tdc.range_lsb    = 3000;
+  u_tdc.last_mode    = 1;
+  u_tdc.foreign_prob = 0.0;
+  u_tdc.dark_shot_mod   = int'(cfg.shots);
+  u_tdc.dark_shot_phase = int'(cfg.shots) - 1;
+endtask
+
+task automatic case_meet_response();
+  int f0, delay, raise, irq_read, irq_lag, lag, stat_lag, head_lag;
+  int kinds[$];
+  meet_setup(meet_cfg());
+  start_run();
+  u_apb.rd(MDT_ADDR_STAT_AXIERR, meet_stat);
+  kinds = {MEET_READ_IRQ, MEET_READ_STAT, MEET_READ_HEAD, MEET_W1C, MEET_CLR, MEET_TAIL};
+  meet_sweep(kinds);
+
+  // read lags: IRQ_STATUS must agree with irq
+  meet_edges(delay, raise, irq_read, irq_lag);
+  meet_lag_of("IRQ_STATUS", MDT_ADDR_IRQ_STATUS, 32'h1 << MDT_IRQ_FRAME_DONE, MDT_ADDR_IRQ_STATUS,
+              32'h1 << MDT_IRQ_FRAME_DONE, irq_lag, lag);
+  if (lag != irq_lag) dv_fail($sformatf("IRQ_STATUS read lag %0d after a write, %0d from irq", lag, irq_lag));
+  meet_lag_of("STAT_AXI_ERR", MDT_ADDR_CMD, 32'h1 << MDT_CMD_CLR_STAT, MDT_ADDR_STAT_AXIERR,
+              32'hFFFF_FFFF, irq_lag, stat_lag);
+  meet_lag_of("RING_HEAD", MDT_ADDR_RING_BASE, RING_BASE, MDT_ADDR_RING_HEAD, 32'hFFFF_FFFF, irq_lag,
+              head_lag);
+  stop_and_drain();
+  meet_response_judge(stat_lag, head_lag);
+
+  // statistics counted again from a CLR_STAT while idle
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_CLR_STAT);
+  sat_total    = 0;
+  stall_frames = 0;
+  f0           = frames_checked;
+  start_run();
+  run_frames(1);
+  stop_and_drain();
+  final_checks(frames_checked - f0);
+endtask
+
+// ----------------------------------------------------------------------------
+// STOP and a setting write against the first preparation after reset
+// ----------------------------------------------------------------------------
+// RUN is written in the sweep, so the first frame is prepared when the
+// sweep ends. STATUS.BUSY rises with that preparation, and its read
+// threshold less the read lag gives the preparation's edge.
+localparam MEET_OLD_PERIOD = 300;
+localparam MEET_NEW_PERIOD = 400;
+localparam MEET_STATUS = 0;
+localparam MEET_STOP = 1;
+localparam MEET_SETTING = 2;
+
+typedef struct {
+  int          kind;
+  int          op;
+  logic [31:0] value;
+  int          fires;
+  int          gap;
+  int          next_gap;
+  logic [31:0] period_after;
+} meet_first_t;
+
+meet_first_t meet_firsts[$];
+
+task automatic meet_reset();
+  do_reset(5);
+  frames_checked = 0;
+  sat_total      = 0;
+  stall_frames   = 0;
+  rec_offered    = 0;
+  ring_total     = 0;
+  @(posedge clk);
+  #1;
+endtask
+
+// One reset with RUN in the sweep and the access on edge release + offset
+task automatic meet_first(input int kind, input int offset);
+  meet_first_t p;
+  mdt_cfg_t cfg;
+  logic [31:0] v;
+  bit err;
+  int frames;
+  meet_reset();
+  cfg = meet_cfg();
+  meet_setup(cfg);
+  start_run();
+  p.kind  = kind;
+  p.value = '0;
+  case (kind)
+    MEET_STATUS: meet_transfer_at(meet_release + offset, 0, MDT_ADDR_STATUS, 0, p.value, err, p.op);
+    MEET_STOP:
+    meet_transfer_at(meet_release + offset, 1, MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP, v, err, p.op);
+    default:
+    meet_transfer_at(meet_release + offset, 1, MDT_ADDR_CFG_PERIOD, MEET_NEW_PERIOD, v, err, p.op);
+  endcase
+  if (p.op < 0) dv_fail($sformatf("access at release + %0d not reached", offset));
+  if (err) dv_fail($sformatf("PSLVERR on the access of kind %0d at the first preparation", kind));
+  if (kind == MEET_SETTING) begin
+    cfg_now.period = MEET_NEW_PERIOD;
+    run_frames(2);
+  end
+  stop_and_drain();
+  final_checks(frames_checked);
+  u_apb.rd(MDT_ADDR_CFG_PERIOD, p.period_after);
+  p.op       = p.op - meet_release;
+  p.fires    = meet_fires;
+  frames     = int'(cfg.shots);
+  p.gap      = (meet_fires >= 2) ? meet_fire_edge[1] - meet_fire_edge[0] : -1;
+  p.next_gap = (meet_fires >= frames + 2) ? meet_fire_edge[frames+1] - meet_fire_edge[frames] : -1;
+  meet_firsts.push_back(p);
+endtask
+
+task automatic case_meet_prepare_first();
+  int delay, raise, irq_read, lag, busy_read, prepare, center, met_stop, met_setting, shots;
+  int offsets[$];
+  bit seen[$];
+  int kinds[$];
+  logic [31:0] v;
+  shots = int'(meet_cfg().shots);
+
+  // read lag from error responses
+  meet_setup(meet_cfg());
+  start_run();
+  kinds = {MEET_READ_IRQ};
+  meet_sweep(kinds);
+  meet_edges(delay, raise, irq_read, lag);
+  meet_lag_of("STATUS", MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP, MDT_ADDR_STATUS,
+              32'h1 << MDT_STATUS_RUNNING, lag, lag);
+  stop_and_drain();
+  final_checks(frames_checked);
+
+  // first BUSY seen by back-to-back reads, to place the window
+  meet_reset();
+  meet_setup(meet_cfg());
+  start_run();
+  while (meet_edge < meet_release + 990) @(negedge clk);
+  center = -1;
+  while (center < 0) begin
+    int ticket;
+    ticket = meet_transfers;
+    u_apb.rd(MDT_ADDR_STATUS, v);
+    if (v[MDT_STATUS_BUSY]) center = meet_access[ticket] - meet_release;
+    if (meet_edge > meet_release + 1200) dv_fail("STATUS.BUSY low 1,200 edges after reset with RUN written");
+  end
+  stop_and_drain();
+  final_checks(frames_checked);
+  $display("MEET first BUSY read on edge %0d after release", center);
+
+  for (int offset = center - 5; offset <= center + 3; offset++) begin
+    meet_first(MEET_STATUS, offset);
+    meet_first(MEET_STOP, offset);
+    meet_first(MEET_SETTING, offset);
+  end
+
+  foreach (meet_firsts[i])
+    if (meet_firsts[i].kind == MEET_STATUS) begin
+      offsets.push_back(meet_firsts[i].op);
+      seen.push_back(meet_firsts[i].value[MDT_STATUS_BUSY]);
+      $display("MEET STATUS on edge %0d after release: %08h", meet_firsts[i].op, meet_firsts[i].value);
+    end
+  if (!meet_split(offsets, seen, busy_read))
+    dv_fail("STATUS.BUSY reads at the first preparation do not split into low and high");
+  prepare = busy_read - 1 - lag;
+  $display("MEET-EDGES first preparation on edge %0d after release (BUSY read threshold %0d, STATUS read lag %0d)",
+           prepare, busy_read, lag);
+
+  met_stop    = 0;
+  met_setting = 0;
+  foreach (meet_firsts[i]) begin
+    meet_first_t p;
+    int at;
+    p  = meet_firsts[i];
+    at = p.op - prepare;
+    case (p.kind)
+      MEET_STOP: begin
+        met_stop += (at == 0);
+        $display("MEET STOP %0d edges from the preparation: %0d fires", at, p.fires);
+        if (p.fires != ((at >= 0) ? shots : 0))
+          dv_fail_late($sformatf("STOP %0d edges from the first preparation: %0d fires, %0d expected",
+                                 at, p.fires, (at >= 0) ? shots : 0));
+      end
+      MEET_SETTING: begin
+        met_setting += (at == 0);
+        $display("MEET CFG_PERIOD write %0d edges from the preparation: fire gaps %0d then %0d, reads %0d",
+                 at, p.gap, p.next_gap, p.period_after);
+        if (p.gap != ((at >= 0) ? MEET_OLD_PERIOD : MEET_NEW_PERIOD))
+          dv_fail_late($sformatf("CFG_PERIOD write %0d edges from the first preparation: fire gap %0d, %0d expected",
+                                 at, p.gap, (at >= 0) ? MEET_OLD_PERIOD : MEET_NEW_PERIOD));
+        if (p.period_after != MEET_NEW_PERIOD || p.next_gap != MEET_NEW_PERIOD)
+          dv_fail_late($sformatf("CFG_PERIOD write %0d edges from the first preparation: reads %0d, next frame gap %0d",
+                                 at, p.period_after, p.next_gap));
+      end
+      default: ;
+    endcase
+  end
+  $display("MEET-COUNT STOP %0d, setting write %0d points in the cycle of the first preparation",
+           met_stop, met_setting);
+  if (met_stop == 0 || met_setting == 0) dv_fail_late("a request never met the preparation in the same cycle");
+endtask
+
+// ----------------------------------------------------------------------------
+// Setting write, CFG_LOCK set and STOP against the next preparation
+// ----------------------------------------------------------------------------
+// While running, frame k + 1 is prepared a fixed number of edges after the
+// last fire of frame k (lone last-of-shot at a fixed time, buffers free).
+// No port shows that edge. A setting write that meets it is not seen, the
+// table says, and neither are CFG_LOCK and STOP, so the three must switch
+// at one offset, which is taken as the preparation's edge.
+localparam MEET_LOCK = 3;
+
+typedef struct {
+  int kind;
+  int at;
+  bit seen;
+} meet_next_t;
+
+meet_next_t meet_nexts[$];
+int         meet_period_reg = MEET_OLD_PERIOD;
+
+function automatic int meet_other(input int period);
+  return (period == MEET_OLD_PERIOD) ? MEET_NEW_PERIOD : MEET_OLD_PERIOD;
+endfunction
+
+// Gap of the first two fires of the frame whose first fire is `first`
+task automatic meet_frame_gap(input int first, output int gap);
+  while (meet_fires < first + 2) @(negedge clk);
+  gap = meet_fire_edge[first+1] - meet_fire_edge[first];
+endtask
+
+task automatic meet_wait_fires(input int count);
+  int waited;
+  waited = 0;
+  while (meet_fires < count) begin
+    @(negedge clk);
+    waited++;
+    if (waited > 200000) dv_fail("fires stopped");
+  end
+endtask
+
+// Setting write at last fire + offset. Returns whether the next frame took it.
+task automatic meet_next_setting(input int offset, output bit seen, output int op);
+  int shots, last, first, gap, written;
+  logic [31:0] v;
+  bit err;
+  shots = int'(cfg_now.shots);
+  first = (meet_fires / shots) * shots;
+  meet_wait_fires(first + shots);
+  last    = meet_fire_edge[first+shots-1];
+  written = meet_other(meet_period_reg);
+  meet_transfer_at(last + offset, 1, MDT_ADDR_CFG_PERIOD, written, v, err, op);
+  if (op < 0 || err) dv_fail($sformatf("CFG_PERIOD write at last fire + %0d not made", offset));
+  meet_period_reg = written;
+  meet_frame_gap(first + shots, gap);
+  if (gap != written && gap != meet_other(written))
+    dv_fail_late($sformatf("fire gap %0d after a CFG_PERIOD write of %0d", gap, written));
+  seen = (gap == written);
+  op   = op - last;
+endtask
+
+// CFG_LOCK set at last fire + offset, with a setting that the last snapshot
+// does not hold written before it. The frame after shows whether the lock
+// was seen, and the one after that that the lock held.
+task automatic meet_next_lock(input int offset, output bit seen, output int op);
+  int shots, first, last, gap_before, gap, gap_after, written;
+  logic [31:0] v;
+  bit err;
+  shots = int'(cfg_now.shots);
+  first = (meet_fires / shots) * shots;
+  meet_frame_gap(first, gap_before);
+  written = meet_other(gap_before);
+  u_apb.wr(MDT_ADDR_CFG_PERIOD, written);
+  meet_period_reg = written;
+  meet_wait_fires(first + shots);
+  last = meet_fire_edge[first+shots-1];
+  meet_transfer_at(last + offset, 1, MDT_ADDR_CFG_LOCK, 1, v, err, op);
+  if (op < 0 || err) dv_fail($sformatf("CFG_LOCK write at last fire + %0d not made", offset));
+  meet_frame_gap(first + shots, gap);
+  seen = (gap == gap_before);
+  if (gap != written && gap != gap_before)
+    dv_fail_late($sformatf("fire gap %0d after CFG_PERIOD %0d and CFG_LOCK, %0d or %0d expected", gap,
+                           written, written, gap_before));
+
+  // under the lock the next frame repeats the snapshot
+  written = meet_other(gap);
+  u_apb.wr(MDT_ADDR_CFG_PERIOD, written);
+  meet_period_reg = written;
+  meet_frame_gap(first + 2 * shots, gap_after);
+  if (gap_after != gap)
+    dv_fail_late($sformatf("CFG_LOCK set %0d edges from last fire: next frame gap %0d, locked snapshot %0d",
+                           offset, gap_after, gap));
+  u_apb.wr(MDT_ADDR_CFG_LOCK, 0);
+  op = op - last;
+endtask
+
+// STOP at last fire + offset: the next frame runs whole or not at all
+task automatic meet_next_stop(input int offset, output bit seen, output int op);
+  int shots, first, last, fires;
+  logic [31:0] v;
+  bit err;
+  shots = int'(cfg_now.shots);
+  first = (meet_fires / shots) * shots;
+  meet_wait_fires(first + shots);
+  last = meet_fire_edge[first+shots-1];
+  meet_transfer_at(last + offset, 1, MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP, v, err, op);
+  if (op < 0 || err) dv_fail($sformatf("STOP at last fire + %0d not made", offset));
+  stop_and_drain();
+  fires = meet_fires - (first + shots);
+  if (fires != 0 && fires != shots)
+    dv_fail_late($sformatf("STOP %0d edges from last fire: %0d fires of the next frame", offset, fires));
+  seen = (fires == 0);
+  op   = op - last;
+  start_run();
+endtask
+
+task automatic meet_next(input int kind, input int offset);
+  meet_next_t p;
+  int op;
+  p.kind = kind;
+  case (kind)
+    MEET_SETTING: meet_next_setting(offset, p.seen, op);
+    MEET_LOCK: meet_next_lock(offset, p.seen, op);
+    default: meet_next_stop(offset, p.seen, op);
+  endcase
+  p.at = op;
+  meet_nexts.push_back(p);
+  $display("MEET next preparation, kind %0d at last fire + %0d: %s", kind, op,
+           p.seen ? "seen" : "not seen");
+endtask
+
+task automatic case_meet_prepare_next();
+  int low, high, prepare, boundary[4], met[4];
+  mdt_cfg_t cfg;
+  cfg = meet_cfg();
+  meet_setup(cfg);
+  meet_period_reg = MEET_OLD_PERIOD;
+  start_run();
+
+  // search for the switch of the setting write between a fire and 400 later
+  low  = 3;
+  high = 400;
+  while (high - low > 1) begin
+    bit seen;
+    int op, mid;
+    mid = (low + high) / 2;
+    meet_next_setting(mid, seen, op);
+    if (seen) low = op;
+    else high = op;
+  end
+  $display("MEET setting write seen at last fire + %0d, not at + %0d", low, high);
+
+  for (int offset = high - 4; offset <= high + 4; offset++) begin
+    meet_next(MEET_SETTING, offset);
+    meet_next(MEET_LOCK, offset);
+    meet_next(MEET_STOP, offset);
+  end
+  stop_and_drain();
+  final_checks(frames_checked);
+
+  foreach (boundary[k]) boundary[k] = 0;
+  foreach (met[k]) met[k] = 0;
+  for (int kind = MEET_STOP; kind <= MEET_LOCK; kind++) begin
+    int offsets[$];
+    bit unseen[$];
+    foreach (meet_nexts[i])
+      if (meet_nexts[i].kind == kind) begin
+        offsets.push_back(meet_nexts[i].at);
+        unseen.push_back(!meet_nexts[i].seen);
+      end
+    if (!meet_split(offsets, unseen, boundary[kind]))
+      dv_fail_late($sformatf("kind %0d at the next preparation does not switch once", kind));
+  end
+  prepare = boundary[MEET_SETTING];
+  foreach (meet_nexts[i]) met[meet_nexts[i].kind] += (meet_nexts[i].at == prepare);
+  $display("MEET-EDGES next preparation on last fire + %0d; STOP switches at + %0d, CFG_LOCK at + %0d",
+           prepare, boundary[MEET_STOP], boundary[MEET_LOCK]);
+  $display("MEET-COUNT setting write %0d, CFG_LOCK %0d, STOP %0d points in the cycle of the next preparation",
+           met[MEET_SETTING], met[MEET_LOCK], met[MEET_STOP]);
+  if (boundary[MEET_LOCK] != prepare)
+    dv_fail_late($sformatf("CFG_LOCK set switches at last fire + %0d, the setting write at + %0d",
+                           boundary[MEET_LOCK], prepare));
+  if (boundary[MEET_STOP] != prepare)
+    dv_fail_late($sformatf("STOP switches at last fire + %0d, the setting write at + %0d",
+                           boundary[MEET_STOP], prepare));
+  if (met[MEET_SETTING] == 0 || met[MEET_LOCK] == 0 || met[MEET_STOP] == 0)
+    dv_fail_late("a request never met the next preparation in the same cycle");
+endtask
+
+// ----------------------------------------------------------------------------
+// LOAD_TPL against the start and the end of a template job
+// ----------------------------------------------------------------------------
+// A LOAD_TPL accepted while frame k acquires makes the spectrum stale, so
+// frame k + 1 gets a template job at its preparation, a fixed number of
+// edges after the last fire of frame k. STATUS.TPL_JOB read thresholds less
+// the read lag give the edges on which the job starts and ends, and the
+// records of frame k + 1 show which template its job read.
+localparam MEET_LOAD = 4;
+localparam MEET_CHIPS = 32;
+
+typedef struct {
+  int          kind;
+  bit          late;
+  int          at;
+  logic [31:0] value;
+  bit          refused;
+} meet_tpl_t;
+
+meet_tpl_t meet_tpls[$];
+int        meet_code_a[MDT_TPL_LEN];
+int        meet_code_b[MDT_TPL_LEN];
+bit        meet_b_committed = 0;
+
+// Model and photons follow the template that frame `frame` reads
+task automatic meet_template_used(input int frame);
+  tpl_from_q.push_back(frame);
+  for (int i = 0; i < MDT_TPL_LEN; i++)
+    tpl_data_q.push_back(meet_b_committed ? meet_code_b[i] : meet_code_a[i]);
+endtask
+
+// LOAD_TPL while idle or between jobs; the two buffers swap
+task automatic meet_swap(input int frame);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+  meet_b_committed = !meet_b_committed;
+  meet_template_used(frame);
+endtask
+
+// One point on the next frame boundary: swap during frame k, then the
+// access at last fire of frame k + offset
+task automatic meet_template_point(input int kind, input bit late, input int offset);
+  meet_tpl_t p;
+  int shots, first, last, gap, op;
+  logic [31:0] v;
+  bit err;
+  shots = int'(cfg_now.shots);
+  first = (meet_fires / shots) * shots;
+  meet_frame_gap(first, gap);
+  wait_tpl_job(0);
+  meet_swap(first / shots + 1);
+  meet_wait_fires(first + shots);
+  last = meet_fire_edge[first+shots-1];
+  p.kind  = kind;
+  p.late  = late;
+  p.value = '0;
+  if (kind == MEET_STATUS)
+    meet_transfer_at(last + offset, 0, MDT_ADDR_STATUS, 0, p.value, err, op);
+  else meet_transfer_at(last + offset, 1, MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL, v, err, op);
+  if (op < 0) dv_fail($sformatf("access at last fire + %0d not reached", offset));
+  p.at      = op - last;
+  p.refused = err;
+  if (kind == MEET_LOAD && !err) begin
+    meet_b_committed = !meet_b_committed;
+    meet_template_used(late ? first / shots + 2 : first / shots + 1);
+  end
+  meet_tpls.push_back(p);
+endtask
+
+task automatic meet_template_window(input int kind, input bit late, input int center);
+  for (int offset = center - 4; offset <= center + 3; offset++)
+    meet_template_point(kind, late, offset);
+endtask
+
+task automatic case_meet_template();
+  mdt_cfg_t cfg;
+  int delay, raise, irq_read, lag, shots, first, last, rise_at, fall_at, start_read, end_read;
+  int job_start, job_end, met_start, met_end, gap;
+  int offsets[$];
+  bit seen[$];
+  int kinds[$];
+  logic [31:0] v;
+  mdt_rng gen;
+
+  cfg        = coded_cfg(MDT_SIZE_256);
+  cfg.mode   = 3'b001;
+  cfg.shots  = 4;
+  cfg.period = 400;
+  cfg.chen   = 16'h0011;
+  gen = new(64'd4711);
+  for (int i = 0; i < MDT_TPL_LEN; i++) begin
+    meet_code_a[i] = (i < MEET_CHIPS && gen.below(2) == 1) ? 8000 : 0;
+    meet_code_b[i] = (i < MEET_CHIPS && gen.below(2) == 1) ? 8000 : 0;
+  end
+  meet_code_a[0] = 8000;
+  meet_code_b[0] = 0;
+  meet_code_b[1] = 8000;
+
+  // both templates staged: B committed, then A committed with B staged
+  meet_setup(cfg);
+  u_tdc.code_len      = MEET_CHIPS;
+  u_tdc.code_chip_lsb = cfg_binw_lsb(cfg);
+  for (int i = 0; i < MEET_CHIPS; i++) u_tdc.code_chip[i] = 1'b1;
+  tpl_stage(meet_code_b, 0, MDT_TPL_LEN);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+  wait_tpl_job(0);
+  tpl_stage(meet_code_a, 0, MDT_TPL_LEN);
+  u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_LOAD_TPL);
+  meet_b_committed = 0;
+  meet_template_used(next_frame);
+  wait_tpl_job(0);
+
+  // read lag from error responses
+  start_run();
+  kinds = {MEET_READ_IRQ};
+  meet_sweep(kinds);
+  meet_edges(delay, raise, irq_read, lag);
+  meet_lag_of("STATUS", MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP, MDT_ADDR_STATUS,
+              32'h1 << MDT_STATUS_RUNNING, lag, lag);
+  meet_lag_ready(MDT_ADDR_STATUS);
+
+  // scout: TPL_JOB read back to back after a swap
+  shots = int'(cfg.shots);
+  first = (meet_fires / shots) * shots;
+  meet_frame_gap(first, gap);
+  wait_tpl_job(0);
+  meet_swap(first / shots + 1);
+  meet_wait_fires(first + shots);
+  last    = meet_fire_edge[first+shots-1];
+  rise_at = -1;
+  fall_at = -1;
+  while (fall_at < 0) begin
+    int ticket;
+    ticket = meet_transfers;
+    u_apb.rd(MDT_ADDR_STATUS, v);
+    if (v[MDT_STATUS_TPL_JOB] && rise_at < 0) rise_at = meet_access[ticket] - last;
+    if (!v[MDT_STATUS_TPL_JOB] && rise_at >= 0) fall_at = meet_access[ticket] - last;
+    if (meet_edge > last + 3000) dv_fail("no template job within 3,000 edges of the last fire");
+  end
+  $display("MEET TPL_JOB read high from last fire + %0d, low again at + %0d", rise_at, fall_at);
+
+  meet_template_window(MEET_STATUS, 0, rise_at);
+  meet_template_window(MEET_STATUS, 1, fall_at);
+  meet_template_window(MEET_LOAD, 0, rise_at);
+  meet_template_window(MEET_LOAD, 1, fall_at);
+  stop_and_drain();
+  final_checks(frames_checked);
+
+  // job edges from the STATUS reads
+  foreach (meet_tpls[i])
+    if (meet_tpls[i].kind == MEET_STATUS && !meet_tpls[i].late) begin
+      offsets.push_back(meet_tpls[i].at);
+      seen.push_back(meet_tpls[i].value[MDT_STATUS_TPL_JOB]);
+    end
+  if (!meet_split(offsets, seen, start_read))
+    dv_fail("STATUS.TPL_JOB reads at the job start do not split into low and high");
+  offsets.delete();
+  seen.delete();
+  foreach (meet_tpls[i])
+    if (meet_tpls[i].kind == MEET_STATUS && meet_tpls[i].late) begin
+      offsets.push_back(meet_tpls[i].at);
+      seen.push_back(!meet_tpls[i].value[MDT_STATUS_TPL_JOB]);
+    end
+  if (!meet_split(offsets, seen, end_read))
+    dv_fail("STATUS.TPL_JOB reads at the job end do not split into high and low");
+  job_start = start_read - 1 - lag;
+  job_end   = end_read - 1 - lag;
+  $display("MEET-EDGES template job from last fire + %0d to + %0d (TPL_JOB read thresholds %0d and %0d, STATUS read lag %0d)",
+           job_start, job_end, start_read, end_read, lag);
+
+  // A LOAD_TPL is refused while the job runs, up to the cycle that ends
+  // it. In the cycle in which the job starts either outcome is taken, and
+  // the frame's records, already compared with the model, show that an
+  // accepted one was read by the job.
+  met_start = 0;
+  met_end   = 0;
+  foreach (meet_tpls[i])
+    if (meet_tpls[i].kind == MEET_LOAD) begin
+      int at;
+      bit busy;
+      at   = meet_tpls[i].at - (meet_tpls[i].late ? job_end : job_start);
+      busy = meet_tpls[i].late ? (at <= 0) : (at > 0);
+      if (meet_tpls[i].late) met_end += (at == 0);
+      else met_start += (at == 0);
+      $display("MEET LOAD_TPL %0d edges from the job %s: %s", at, meet_tpls[i].late ? "end" : "start",
+               meet_tpls[i].refused ? "refused" : "taken");
+      if (meet_tpls[i].refused != busy && (meet_tpls[i].late || at != 0))
+        dv_fail_late($sformatf("LOAD_TPL %0d edges from the template job %s: %s, %s expected", at,
+                               meet_tpls[i].late ? "end" : "start",
+                               meet_tpls[i].refused ? "PSLVERR" : "taken",
+                               busy ? "PSLVERR" : "taken"));
+    end
+  $display("MEET-COUNT LOAD_TPL %0d points in the cycle of the job start, %0d in the cycle of its end",
+           met_start, met_end);
+  if (met_start == 0 || met_end == 0) dv_fail_late("LOAD_TPL never met the template job in the same cycle");
+endtask
+
+function automatic bit meet_case_known(input string name);
+  return name inside {"meet_response", "meet_prepare_first", "meet_prepare_next", "meet_template"};
+endfunction
+
+task automatic meet_case_run(input string name);
+  case (name)
+    "meet_response": case_meet_response();
+    "meet_prepare_first": case_meet_prepare_first();
+    "meet_prepare_next": case_meet_prepare_next();
+    "meet_template": case_meet_template();
+    default: dv_fail({"no concurrent-request case ", name});
   endcase
 endtask

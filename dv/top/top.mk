@@ -47,6 +47,7 @@ TOP_CASES := pulse_multi_2048 pulse_multi_512 pulse_first_2048 pulse_first_512 \
              tdc_distinct_rate regs_back_to_back ring_write_frame_end
 TOP_CASES += regs_spec irq_causes axi_decerr axi_exokay ring_base_4k stop_run_period \
              chen_silent axi_stall_long tpl_signext ring_min tdc_lost_last
+TOP_CASES += meet_response meet_prepare_first meet_prepare_next meet_template
 TESTS += $(addprefix top.,$(TOP_CASES))
 
 # Latency on every frame of the cases with a memory that does not stall
