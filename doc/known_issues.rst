@@ -122,6 +122,39 @@ K9    The feedback delays of 32 and 64 samples of the transforms are still
       the RAM wrapper's 4,096-bit macro limit, and a RAM stage would add two
       cycles of latency each. Moving them needs a smaller macro rule in the
       wrapper and is not done.
+K10   A CLR_STAT one edge before STAT_AXI_ERR counts a SLVERR response
+      loses the count (``top.meet_response``, seed 1, commit 355c3d3).
+      Stimulus: a burst answered with SLVERR, the handshake on edge B, and
+      a CLR_STAT whose access phase ends on edge B + 1, with STAT_AXI_ERR
+      at 6. Expected: STAT_AXI_ERR reads 1, because the count lands on
+      edge B + 2. A read ending on edge B + 3 still shows the old count,
+      and a read two edges after a CLR_STAT already shows the clear, so
+      the read lag is at most 1 and the count cannot be earlier than
+      B + 2. Seen: STAT_AXI_ERR reads 0. A CLR_STAT on edge B + 2 or later
+      leaves 0 and one on edge B or earlier leaves 1, as the Interface
+      Specification, section 12, gives. The same response raises AXI_ERR
+      on edge B + 1 and moves RING_HEAD on edge B. A block that applies
+      CLR_STAT one edge after its access phase and reads STAT_AXI_ERR
+      with no lag shows the same at the ports, and then the two requests
+      meet inside it. The ports cannot tell these apart, so the table's
+      rule is taken at the APB access cycle.
+K11   A STOP one edge before a frame preparation does not stop it
+      (``top.meet_prepare_next`` and ``top.meet_prepare_first``, seed 1,
+      commit 355c3d3). Stimulus: while running, a STOP whose access phase
+      ends 39 edges after the last fire of a frame (dark last shot, lone
+      last-of-shot 31 cycles after the fire). A CFG_PERIOD write ending on
+      that edge is taken by the next frame and one ending 40 edges after
+      the fire is not, and CFG_LOCK switches at the same edge, so the next
+      frame is prepared on edge + 40. Expected: no next frame, because
+      only a preparation in the cycle of the STOP still happens. Seen: the
+      next frame runs all its shots. After reset with RUN written in the
+      sweep the same holds for the first preparation: STATUS.BUSY rises on
+      edge 1,027 after the release (read threshold 1,029, STATUS read lag
+      1), a CFG_PERIOD write ending on edge 1,026 is taken and one ending
+      on 1,027 is not, and a STOP ending on 1,026 still lets the frame run
+      its 4 shots. A STOP ending on edge 1,025 stops it. A block that
+      applies STOP one edge after its access phase shows the same at the
+      ports, and then the STOP meets the preparation inside it.
 ===== ======================================================================
 
 2 Limitations

@@ -1274,6 +1274,54 @@ taken as 32,767 by the model, FRAME_DONE with every frame record dropped,
 one timeout for a lost last-of-shot). Every copy failed on its line with
 seed 1.
 
+The cases of section 12 of the Interface Specification were added after
+that. The following table gives their results with seed 1 (``make
+run-top.<case>``, run two at a time through ``scripts/run_tests.sh`` on one
+bench build, commit 355c3d3) on a machine shared with layout runs (load
+average about 25 on 8 cores). Wall is the simulator's wall time on that
+machine. Every record of every frame was bit-exact with the model. The
+failing cases end at their case end with the single failure line of their
+row in ``dv/known_failures.txt``. meet_prepare_first runs above the two
+minutes aimed at for a case, because each of its 27 points needs a reset
+and a sweep of 1,024 cycles.
+
+================== ======== ====== ==============================================
+Case               Result   Wall   Note
+================== ======== ====== ==============================================
+meet_response      fail     592 s  known issue K10. 93,500 cycles, 72 probes
+                                   kept, none lost. irq 2 edges behind
+                                   IRQ_STATUS. After the SLVERR handshake on
+                                   edge B, RING_HEAD moves on B, AXI_ERR is
+                                   raised on B + 1 and STAT_AXI_ERR counts on
+                                   B + 2 (read lag 1 for all three). A W1C on
+                                   B + 1 keeps AXI_ERR, a RING_TAIL write on B
+                                   takes effect with the head update, a
+                                   CLR_STAT on B + 2 leaves 0 and one on B + 1
+                                   also leaves 0. One point of each pair met
+                                   its event
+meet_prepare_first fail     860 s  known issue K11. 134,000 cycles, 28 resets.
+                                   SWEEP reads low from edge 1,027 after the
+                                   release, RUNNING from 1,028 and BUSY from
+                                   1,029, so the first frame is prepared on
+                                   edge 1,027. A CFG_PERIOD write on 1,026 is
+                                   taken (gap 400), one on 1,027 or later is
+                                   not (gap 300), and the second frame has
+                                   400. A STOP on 1,025 or earlier stops the
+                                   frame, one on 1,026 or later does not. One
+                                   point of each kind on 1,027
+meet_prepare_next  fail     519 s  known issue K11. 82,700 cycles. A
+                                   CFG_PERIOD write and CFG_LOCK switch at
+                                   last fire + 40, STOP at + 39. One point of
+                                   each kind at + 40
+meet_template      pass     527 s  46 frames and 187 records bit-exact. The
+                                   template job runs from last fire + 827 to
+                                   + 1,085 (STATUS read lag 1). LOAD_TPL in the
+                                   cycle of the job start is taken and the job
+                                   reads the new template, from the next edge
+                                   it gets PSLVERR, in the job's last cycle too,
+                                   and from the edge after it is taken
+================== ======== ====== ==============================================
+
 6.2 Random initial state
 ------------------------
 
