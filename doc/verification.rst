@@ -1285,8 +1285,8 @@ row in ``dv/known_failures.txt``. meet_prepare_first runs above the two
 minutes aimed at for a case, because each of its 27 points needs a reset
 and a sweep of 1,024 cycles. With seed 2 (``scripts/run_tests.sh`` with
 SEEDS=2 on the same build) meet_response and meet_prepare_next matched
-their known-failure signatures. meet_prepare_first and meet_template have
-not been run with seed 2.
+their known-failure signatures and meet_template passed.
+meet_prepare_first has not been run with seed 2.
 
 ================== ======== ====== ==============================================
 Case               Result   Wall   Note
