@@ -133,6 +133,39 @@ K10   The check run misses its aim of half an hour. On an otherwise idle
       of commits 1205d3a and 9ac81ef took 41 and 48 minutes on a machine
       shared with synthesis and layout runs, and no later run has been
       timed on an idle machine.
+K11   A CLR_STAT one edge before STAT_AXI_ERR counts a SLVERR response
+      loses the count (``top.meet_response``, seed 1, commit 355c3d3).
+      Stimulus: a burst answered with SLVERR, the handshake on edge B, and
+      a CLR_STAT whose access phase ends on edge B + 1, with STAT_AXI_ERR
+      at 6. Expected: STAT_AXI_ERR reads 1, because the count lands on
+      edge B + 2. A read ending on edge B + 3 still shows the old count,
+      and a read two edges after a CLR_STAT already shows the clear, so
+      the read lag is at most 1 and the count cannot be earlier than
+      B + 2. Seen: STAT_AXI_ERR reads 0. A CLR_STAT on edge B + 2 or later
+      leaves 0 and one on edge B or earlier leaves 1, as the Interface
+      Specification, section 12, gives. The same response raises AXI_ERR
+      on edge B + 1 and moves RING_HEAD on edge B. A block that applies
+      CLR_STAT one edge after its access phase and reads STAT_AXI_ERR
+      with no lag shows the same at the ports, and then the two requests
+      meet inside it. The ports cannot tell these apart, so the table's
+      rule is taken at the APB access cycle.
+K12   A STOP one edge before a frame preparation does not stop it
+      (``top.meet_prepare_next`` and ``top.meet_prepare_first``, seed 1,
+      commit 355c3d3). Stimulus: while running, a STOP whose access phase
+      ends 39 edges after the last fire of a frame (dark last shot, lone
+      last-of-shot 31 cycles after the fire). A CFG_PERIOD write ending on
+      that edge is taken by the next frame and one ending 40 edges after
+      the fire is not, and CFG_LOCK switches at the same edge, so the next
+      frame is prepared on edge + 40. Expected: no next frame, because
+      only a preparation in the cycle of the STOP still happens. Seen: the
+      next frame runs all its shots. After reset with RUN written in the
+      sweep the same holds for the first preparation: STATUS.BUSY rises on
+      edge 1,027 after the release (read threshold 1,029, STATUS read lag
+      1), a CFG_PERIOD write ending on edge 1,026 is taken and one ending
+      on 1,027 is not, and a STOP ending on 1,026 still lets the frame run
+      its 4 shots. A STOP ending on edge 1,025 stops it. A block that
+      applies STOP one edge after its access phase shows the same at the
+      ports, and then the STOP meets the preparation inside it.
 ===== ======================================================================
 
 2 Limitations
@@ -257,6 +290,28 @@ that are not failures of a stated target.
   after it in ``regs_back_to_back``, ``ring_write_frame_end`` and
   ``coded_stop_2048``. The other 33 cases, ``long_random`` among them, have
   not run with these models.
+- The following limits of the Interface Specification are not run at the
+  top level, because they need more cycles than a case can simulate in a
+  few minutes (about 1,000 cycles a second on the shared
+  machine): the shot ID wrap after 65,536 fires, the 16-bit frame number,
+  the saturation of the STAT_* counters at 2^32 - 1 and of the CH_RATE,
+  CH_OOG and frame record fields at 65,535. PPROT is driven nonzero only in
+  ``top.regs_spec``.
+- The meet cases force the outcomes of two requests in one cycle
+  (Interface Specification, section 12) at the top level, but they find
+  the edge of each internal event from the ports on two assumptions: irq
+  follows IRQ_STATUS by a fixed delay, and a register whose read right
+  behind a write sees the write has the read lag of IRQ_STATUS, because
+  such a read cannot tell a lag of 0 from 1 (Verification Plan, section 6). The preparation of a frame while
+  running is located only by the offset at which a setting write stops
+  being taken, so ``top.meet_prepare_next`` checks that CFG_LOCK and STOP
+  switch at the same offset, not the offset itself. The records of the two
+  lanes in one cycle, RUN against a preparation and the ring-full check's
+  use of a new RING_TAIL from the next cycle are not forced, for the
+  reasons given in the same section.
+- The laser model stops checking the shot spacing at every RUN of the
+  top-level cases, so only ``top.stop_run_period`` checks that a RUN within
+  CFG_PERIOD of the last fire waits for the period.
 - A known failure passes only with the exact failure lines of its row, so
   a bench or model change that moves a listed figure, better or worse,
   makes the case fail until its row is updated.

@@ -49,6 +49,7 @@ TOP_CASES += regs_spec irq_causes axi_decerr axi_exokay ring_base_4k stop_run_pe
              chen_silent axi_stall_long tpl_signext ring_min tdc_lost_last
 # Counter wraps and saturations
 TOP_CASES += shot_id_wrap frame_wrap stat_saturate count_saturate
+TOP_CASES += meet_response meet_prepare_first meet_prepare_next meet_template
 TESTS += $(addprefix top.,$(TOP_CASES))
 
 # Latency on every frame of the cases with a memory that does not stall
