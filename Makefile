@@ -98,12 +98,20 @@ help:
 
 # Enabling cycles of every checker assertion over the unit benches, by hand
 # (outside make check). The allowed rows are the checks that no unit bench
-# elaborates (Verification Plan, section 8.6).
+# elaborates, and those of the two checkers bound to mdt_top, which only the
+# top-level bench binds (Verification Plan, section 8.6).
 ANTECEDENT_BENCHES ?= wr reg reg512 pk pk_arith sch hst hst512 seq tdc fir pil sdf sdf256 sdf512 lvm
+ANTECEDENT_TOP_ONLY := $(addprefix mdt_apb_chk.sv:mdt_apb_chk.,a_enable_with_select \
+                         a_setup_then_access a_access_after_setup a_enable_drops_after_done \
+                         a_stable_into_access a_stable_while_waiting a_read_strobes_low \
+                         a_slverr_with_ready a_ready_known a_rdata_known a_ready_low_in_reset \
+                         a_no_wait_outside_reset) \
+                       $(addprefix mdt_top_chk.sv:mdt_top_chk.,a_wr_busy_under_sch a_ring_write_idle)
 ANTECEDENT_ALLOW   ?= mdt_wr_chk.sv:mdt_wr_chk.a_frame_kept \
                       mdt_ram_chk.sv:mdt_ram_2p_chk.a_wr_addr_range \
                       mdt_ram_chk.sv:mdt_ram_2p_chk.a_rd_addr_range \
-                      mdt_ram_chk.sv:mdt_ram_sp_chk.a_addr_range
+                      mdt_ram_chk.sv:mdt_ram_sp_chk.a_addr_range \
+                      $(ANTECEDENT_TOP_ONLY)
 
 .PHONY: antecedents
 antecedents:

@@ -11,8 +11,10 @@ disable iff, builds the benches there and runs every case of each bench.
 A bench that fails one of its cases fails the run. Every assertion of a
 checker module that the benches bind must count at least one cycle, summed
 over the cases and instances. An assertion whose counter never appears in
-the logs of a bench that binds its module was not elaborated. Both fail
-the run unless the assertion is given with --allow."""
+the logs of a bench that binds its module was not elaborated, and one whose
+module no bench binds is not bound. All three fail the run unless the
+assertion is given with --allow, and so does an --allow that names no
+assertion or one that counted cycles."""
 
 import argparse
 import os
@@ -160,12 +162,17 @@ def main():
                     key = (tag, label)
                     counts.setdefault(key, {})[bench] = bench_counts.get(key)
 
-    # Report
+    # Report, with a row for every declared assertion
+    for tag, labels in declared.items():
+        for label in labels:
+            counts.setdefault((tag, label), {})
     for (tag, label), by_bench in sorted(counts.items()):
         hits = sum(value or 0 for value in by_bench.values())
         elaborated = any(value is not None for value in by_bench.values())
         allowed = "%s:%s" % (tag, label) in args.allow
-        if not elaborated:
+        if not by_bench:
+            verdict = "NOT BOUND"
+        elif not elaborated:
             verdict = "NOT ELABORATED"
         elif hits == 0:
             verdict = "NEVER ENABLED"
@@ -176,6 +183,16 @@ def main():
         print("%-22s %-40s %-15s %s%s" % (tag, label, verdict,
                                           " ".join("%s=%s" % item for item in sorted(
                                               by_bench.items())), " (allowed)" if allowed else ""))
+    # An allowed row must name an assertion that still needs it
+    for entry in args.allow:
+        tag, _, label = entry.partition(":")
+        by_bench = counts.get((tag, label))
+        if by_bench is None:
+            print("ANTECEDENTS FAIL allowed %s names no assertion" % entry)
+            failed = True
+        elif sum(value or 0 for value in by_bench.values()):
+            print("ANTECEDENTS FAIL allowed %s is enabled: remove its row" % entry)
+            failed = True
     print("ANTECEDENTS %s" % ("FAIL" if failed else "PASS"))
     return 1 if failed else 0
 

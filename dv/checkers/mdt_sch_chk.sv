@@ -99,23 +99,26 @@ module mdt_sch_chk #(
         state_prev[3*b+:3]
     )))
     else
-      $error("buffer %0d: illegal state step %0d -> %0d", b, state_prev[3*b+:3], buf_state[3*b+:3]);
+      $error(
+          "TEST FAILED: buffer %0d: illegal state step %0d -> %0d", b, state_prev[3*b+:3],
+          buf_state[3*b+:3]
+      );
 
     a_known_state :
     assert property (@(posedge clk) disable iff (!rst_n) buf_state[3*b+:3] <= MDT_BUF_PROC)
-    else $error("buffer %0d: undefined state %0d", b, buf_state[3*b+:3]);
+    else $error("TEST FAILED: buffer %0d: undefined state %0d", b, buf_state[3*b+:3]);
 
     a_slot_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         (valid_prev && (buf_state[3*b+:3] != MDT_BUF_FREE) && (state_prev[3*b+:3] != MDT_BUF_FREE)) |->
         (snap[b*MDT_SNAP_W+:MDT_SNAP_W] == snap_prev[b*MDT_SNAP_W+:MDT_SNAP_W]))
-    else $error("buffer %0d: snapshot slot changed while the buffer is owned", b);
+    else $error("TEST FAILED: buffer %0d: snapshot slot changed while the buffer is owned", b);
 
     a_slot_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         (valid_prev && seq_pending && (seq_buf == b) && pending_prev && (seq_buf_prev == b)) |->
         (snap[b*MDT_SNAP_W+:MDT_SNAP_W] == snap_prev[b*MDT_SNAP_W+:MDT_SNAP_W]))
-    else $error("buffer %0d: snapshot slot changed while its frame is pending", b);
+    else $error("TEST FAILED: buffer %0d: snapshot slot changed while its frame is pending", b);
   end
 
   a_one_acquiring :
@@ -124,18 +127,18 @@ module mdt_sch_chk #(
   ) && acquiring(
       buf_state[5:3]
   )))
-  else $error("both buffers acquiring");
+  else $error("TEST FAILED: both buffers acquiring");
 
   a_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_frame_start |-> (seq_pending && seq_admit && (state_of(
       buf_state, seq_buf
   ) == MDT_BUF_FREE)))
-  else $error("frame started on a buffer that is not FREE or not admitted");
+  else $error("TEST FAILED: frame started on a buffer that is not FREE or not admitted");
 
   a_admit_pending :
   assert property (@(posedge clk) disable iff (!rst_n) seq_admit |-> seq_pending)
-  else $error("admission without a pending frame");
+  else $error("TEST FAILED: admission without a pending frame");
 
   // --------------------------------------------------------------------------
   // Lanes read only buffers in PROC
@@ -152,36 +155,37 @@ module mdt_sch_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) rd_start[l] |-> (state_of(
         buf_state, rd_buf[l]
     ) == MDT_BUF_PROC))
-    else $error("lane %0d reads buffer %0d which is not in PROC", l, rd_buf[l]);
+    else $error("TEST FAILED: lane %0d reads buffer %0d which is not in PROC", l, rd_buf[l]);
 
     a_asat_clear :
     assert property (@(posedge clk) disable iff (!rst_n) lane_valid[l] |-> !sb[MDT_SB_ASAT])
-    else $error("lane %0d: asat set at the lane input", l);
+    else $error("TEST FAILED: lane %0d: asat set at the lane input", l);
 
     a_backlog_floor :
     assert property (@(posedge clk) disable iff (!rst_n)
         (lane_valid[l] && !push_frame && !push_tpl) |-> (lane_backlog != 17'd0))
-    else $error("lane %0d: backlog underflow", l);
+    else $error("TEST FAILED: lane %0d: backlog underflow", l);
 
     a_queue_bound :
     assert property (@(posedge clk) disable iff (!rst_n) used <= 3'd4)
-    else $error("lane %0d: job queue overflow", l);
+    else $error("TEST FAILED: lane %0d: job queue overflow", l);
 
     a_info_flush :
     assert property (@(posedge clk) disable iff (!rst_n)
         (first_of_job && job == MDT_JOB_FLUSH) |-> (info == '0))
-    else $error("lane %0d: job information of a flush job not zero", l);
+    else $error("TEST FAILED: lane %0d: job information of a flush job not zero", l);
 
     a_info_template :
     assert property (@(posedge clk) disable iff (!rst_n)
         (first_of_job && job == MDT_JOB_TPL) |->
         (info[MDT_JINFO_TMAX_LSB+:16] == tpl_tmax && info[MDT_JINFO_TSUM_LSB+:24] == tpl_tsum))
-    else $error("lane %0d: job information of a template job is not TMAX and TSUM", l);
+    else
+      $error("TEST FAILED: lane %0d: job information of a template job is not TMAX and TSUM", l);
 
     a_info_data_width :
     assert property (@(posedge clk) disable iff (!rst_n)
         (first_of_job && job == MDT_JOB_DATA) |-> (info[JINFO_W-1:MDT_ACC_W] == '0))
-    else $error("lane %0d: job information of a data job above the accepted count", l);
+    else $error("TEST FAILED: lane %0d: job information of a data job above the accepted count", l);
   end
 
   // --------------------------------------------------------------------------
@@ -189,7 +193,7 @@ module mdt_sch_chk #(
   // --------------------------------------------------------------------------
   a_tpl_read_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) tpl_rd_en |-> tpl_job)
-  else $error("template read outside a template job");
+  else $error("TEST FAILED: template read outside a template job");
 
   // reg_tpl_rd_data is registered in the register block and is valid only
   // in the second cycle after its read request
@@ -202,11 +206,14 @@ module mdt_sch_chk #(
 
   a_tpl_data_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) tpl_use == tpl_rd_prev[1])
-  else $error("template read data taken %s the cycle it is valid", tpl_use ? "outside" : "not in");
+  else
+    $error(
+        "TEST FAILED: template read data taken %s the cycle it is valid", tpl_use ? "outside" : "not in"
+    );
 
   a_single_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(push_frame && push_tpl))
-  else $error("frame and template pushes in one cycle");
+  else $error("TEST FAILED: frame and template pushes in one cycle");
 
   logic [NL-1:0] lane_tpl;
 
@@ -217,7 +224,7 @@ module mdt_sch_chk #(
 
   a_tpl_joint :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_tpl == '0) || (&lane_tpl))
-  else $error("template samples not fed jointly to every lane");
+  else $error("TEST FAILED: template samples not fed jointly to every lane");
 
   logic tpl_job_prev;
   logic tpl_scan_prev;
@@ -234,7 +241,7 @@ module mdt_sch_chk #(
 
   a_tpl_not_in_scan :
   assert property (@(posedge clk) disable iff (!rst_n) (tpl_job && !tpl_job_prev) |-> !tpl_scan_prev)
-  else $error("template job started during the statistics scan");
+  else $error("TEST FAILED: template job started during the statistics scan");
 
   // --------------------------------------------------------------------------
   // Frame record after every channel record of its frame
@@ -282,13 +289,13 @@ module mdt_sch_chk #(
 
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n) wr_frame_valid |-> rec_ok)
-  else $error("frame record before all channel records of its frame");
+  else $error("TEST FAILED: frame record before all channel records of its frame");
 
   a_record_free :
   assert property (@(posedge clk) disable iff (!rst_n) wr_frame_valid |-> (state_of(
       buf_state, record_buf
   ) == MDT_BUF_FREE))
-  else $error("frame record handed while its buffer is still owned");
+  else $error("TEST FAILED: frame record handed while its buffer is still owned");
 
 endmodule
 

@@ -20,19 +20,23 @@ module mdt_sdf_bf_chk #(
 
   // one access a cycle on the single-port feedback RAM
   a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_req && wr_now));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_req && wr_now))
+  else $error("TEST FAILED: feedback RAM read and written in one cycle (%m)");
 
   // a held write never meets a second one
   a_no_double_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(wr_pend_q && wr_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_pend_q && wr_ready))
+  else $error("TEST FAILED: second feedback write while one is held (%m)");
 
   // the kept sample is zeroed before priming, so no butterfly may use it then
   a_compute_primed :
-  assert property (@(posedge clk) disable iff (!rst_n) step && compute |-> primed);
+  assert property (@(posedge clk) disable iff (!rst_n) step && compute |-> primed)
+  else $error("TEST FAILED: butterfly step before the stage was primed (%m)");
 
   // a build serves frame sizes up to its own MAX_BINS only
   a_size_built :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> frame_log <= STAGES);
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> frame_log <= STAGES)
+  else $error("TEST FAILED: frame of 2^%0d points loaded into %0d stages (%m)", frame_log, STAGES);
 
 endmodule
 
@@ -49,7 +53,8 @@ module mdt_sdf_tw_chk (
   // both positions want the multiplier only while a frame of the other
   // parity drains, and the sample that then skips its twiddle is a flush zero
   a_conflict_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) up_use && dn_want |-> dn_job == MDT_JOB_FLUSH);
+  assert property (@(posedge clk) disable iff (!rst_n) up_use && dn_want |-> dn_job == MDT_JOB_FLUSH)
+  else $error("TEST FAILED: downstream sample of job type %0d lost its twiddle (%m)", dn_job);
 
   c_conflict :
   cover property (@(posedge clk) disable iff (!rst_n) up_use && dn_want);
@@ -64,7 +69,8 @@ module mdt_xsp_chk (
 );
 
   a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tpl_wr && tpl_rd));
+  assert property (@(posedge clk) disable iff (!rst_n) !(tpl_wr && tpl_rd))
+  else $error("TEST FAILED: template RAM read and written in one cycle (%m)");
 
 endmodule
 
@@ -80,19 +86,23 @@ module mdt_sdf_plan_chk (
 
   // a job lasts at least 256 samples, the engine far less
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_start |-> state_q == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) plan_start |-> state_q == 3'd0)
+  else $error("TEST FAILED: plan engine started in state %0d (%m)", state_q);
 
   // the engine is idle again before a 256-point job can end
   a_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_start |-> ##[1:240] state_q == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) plan_start |-> ##[1:240] state_q == 3'd0)
+  else $error("TEST FAILED: plan engine not idle within 240 cycles of its start (%m)");
 
   // at most two data jobs wait for their completion, and every completion
   // finds its early record
   a_records_room :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == 3'd6 |-> rec_count_q < 2'd2 || plan_fin_start);
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == 3'd6 |-> rec_count_q < 2'd2 || plan_fin_start)
+  else $error("TEST FAILED: plan pushed into a full queue (%m)");
 
   a_records_there :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_fin_start |-> rec_count_q != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) plan_fin_start |-> rec_count_q != 2'd0)
+  else $error("TEST FAILED: plan completion with an empty queue (%m)");
 
   c_completion :
   cover property (@(posedge clk) disable iff (!rst_n) plan_fin_start);
