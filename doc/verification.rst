@@ -1737,62 +1737,127 @@ hold a path in the copy.
 ------------------
 
 A concurrent assertion whose antecedent is never true passes without
-checking anything. ``dv/checkers/antecedents.py`` counts the cycles in
-which each assertion of ``dv/checkers`` and ``dv/common`` is enabled. It
-copies the repository into a build folder and adds after every assertion
+checking anything. ``make antecedents`` counts the cycles in which each
+concurrent assertion of ``dv/checkers`` and ``dv/common`` is enabled over
+every case of the unit benches. Its script, ``dv/checkers/antecedents.py``,
+copies the repository into the build folder and adds after every assertion
 a second one under the same clock and ``disable iff``, whose property is
-the negated antecedent (the whole property for an assertion without an
-implication), so that its action block counts the enabling cycles without
-reporting an error. It then builds the named benches on the copy, runs all
-their cases and prints the count of every assertion summed over the cases
-and instances. The script fails when a bench fails a case, when an
-assertion of a checker that the benches bind never counts a cycle, or when
-it is not elaborated at all, unless the assertion is named with
-``--allow``. ``make antecedents`` runs it over every unit bench with the
-allowed rows of the following table that no unit bench elaborates. It is
-not part of ``make check``. The figures below come from runs of the script
-by hand, before the make target was added, and the target itself has not
-yet been run to its end.
+the negated antecedent, so that its action block counts the enabling cycles
+without reporting an error. An assertion without a top-level implication is
+counted in every cycle outside its ``disable iff``. The script builds the
+benches on the copy, runs each of their cases with seed 1 and sums the
+count of every assertion over the cases and instances. The target is not
+part of ``make check``.
 
-The instrumentation was run with seed 1 over every case of the benches
-wr, reg, reg512, pk, sch, hst, seq, tdc, fir, pil and sdf, on the RTL of
-commit 955dc2c, by an earlier form of the script that labelled the counts
-without their module. The script itself was run over wr, hst, hst512,
-sdf256, sdf512 and lvm, and gave the same counts where both ran. Every
-assertion of the checkers these benches bind counted enabling cycles, with
-the exceptions in the following table. The top-level bench, and so
-``mdt_apb_chk`` and ``mdt_top_chk``, was not run this way.
+Two kinds of check are not measured this way. The three immediate
+assertions of ``mdt_wr_chk`` are not counted at all, and ``a_result_order``
+of ``mdt_pk_chk``, whose implication sits inside an ``and``, is counted in
+every cycle rather than in the cycles of its antecedent.
 
-=================================== ========================================
-Assertion                           Count
-=================================== ========================================
-``mdt_hst_chk`` ``a_bin_range``,    not elaborated in hst, because both
-``a_start_size``                    exist only when ``MAX_BINS`` is below
-                                    2,048. The hst512 bench was added for
-                                    them, where they counted 879,322 and
-                                    880 cycles. Both check the unit's
-                                    inputs, so no fault of ``mdt_hst`` can
-                                    make them fail.
-``mdt_wr_chk`` ``a_frame_kept``     not elaborated in the writer bench,
-                                    which builds with
-                                    ``MDT_WR_FRAMES_UNSPACED`` (Control
-                                    Units, section 4). Runs in the top-level
-                                    bench, not counted here.
-``mdt_tdc_chk`` ``a_full_drops``,   44 cycles over the cases, on some
-``a_drop_cause``                    channels only
-``mdt_sdf_tw_chk``                  281 cycles, in some twiddle slots only
-``a_conflict_flush``
-``mdt_ram_2p_chk``                  not elaborated. An address of
-``a_wr_addr_range``,                clog2(DEPTH) bits cannot pass a depth
-``a_rd_addr_range``,                that is a power of two, which every RAM
-``mdt_ram_sp_chk`` ``a_addr_range`` of the design has, so these checks
-                                    could never fail and now exist only for
-                                    other depths. They counted cycles
-                                    before that change.
-=================================== ========================================
+The script gives every assertion one of the following verdicts.
 
-A run of the script therefore needs ``--allow`` for every assertion of the
-table that was not elaborated in the benches it runs.
+================ ==========================================================
+Verdict          Condition
+================ ==========================================================
+enabled          at least one enabling cycle, summed over the benches that
+                 bind its checker
+NEVER ENABLED    elaborated in a bench that binds its checker, and never
+                 enabled
+NOT ELABORATED   its checker is bound, but no bench elaborates the
+                 assertion (a generate branch or a define leaves it out)
+NOT BOUND        no bench of the run binds its checker
+================ ==========================================================
+
+A run fails when a bench does not build or fails a case, and when an
+assertion has any verdict other than enabled without being named with
+``--allow``. It also fails when an allowed row names no assertion or counts
+a cycle, so the list cannot go stale. ``make antecedents`` runs the benches
+wr, reg, reg512, pk, pk_arith, sch, hst, hst512, seq, tdc, fir, pil, sdf,
+sdf256, sdf512 and lvm with the allowed rows of the following table.
+
+=================================== =============== ==========================
+Assertion                           Verdict         Reason
+=================================== =============== ==========================
+``mdt_wr_chk`` ``a_frame_kept``     NOT ELABORATED  The writer bench offers
+                                                    frame records back to
+                                                    back, which ``mdt_sch``
+                                                    never does, and builds
+                                                    with
+                                                    ``MDT_WR_FRAMES_UNSPACED``
+                                                    (Control Units, section
+                                                    4). Only the top-level
+                                                    bench elaborates it.
+``mdt_ram_2p_chk``                  NOT ELABORATED  An address of
+``a_wr_addr_range``,                                clog2(DEPTH) bits cannot
+``a_rd_addr_range``                                 pass a depth that is a
+                                                    power of two, which every
+                                                    RAM of the design has, so
+                                                    these checks exist only
+                                                    for other depths.
+``mdt_ram_sp_chk`` ``a_addr_range`` NOT BOUND       As above. It is the only
+                                                    assertion of its checker,
+                                                    so no bench prints a count
+                                                    of that checker and the
+                                                    script takes it as not
+                                                    bound.
+``mdt_apb_chk``, all 12 assertions, NOT BOUND       Both checkers are bound
+``mdt_top_chk``                                     to ``mdt_top``, which only
+``a_wr_busy_under_sch``,                            the top-level bench
+``a_ring_write_idle``                               elaborates. That bench is
+                                                    not run by the target, so
+                                                    these 14 assertions have
+                                                    no count here.
+=================================== =============== ==========================
+
+``make antecedents JOBS=2`` was run to its end on the RTL and benches of
+commit cc60fb4, with the script and allowed rows of this section and with
+``TEST FAILED`` added to the messages of ``mdt_sch_chk`` and
+``mdt_sdf_chk``, which changes no check. The machine was shared with layout
+runs (load average about 25 on 8 cores). It took 2 h 17 min (8,218 s), ran 187 cases of the 16
+benches, all of which passed, and ended with ``ANTECEDENTS PASS``. Of the
+191 concurrent assertions, 173 were enabled, 3 were not elaborated and 15
+were not bound, each of these 18 an allowed row. No assertion was elaborated
+and never enabled. The following table gives the assertions of every bound
+checker module, the benches that bind it and its lowest count over the run.
+
+==================== ===== ========================= ==========================
+Checker module       Count Benches                   Lowest count (assertion)
+==================== ===== ========================= ==========================
+``mdt_fifo_chk``     4     fir, hst, hst512, lvm,    647,723 (``a_count_step``)
+                           pk, tdc, wr
+``mdt_fir_chk``      9     fir, lvm                  258 (``a_cmax_range``)
+``mdt_hst_chk``      18    hst, hst512               880 (``a_start_size``)
+``mdt_hst_eng_chk``  4     hst, hst512               16,668,128
+                                                     (``a_inc_bound``)
+``mdt_pil_chk``      17    lvm, pil                  67 (``a_scale_tpl_limit``)
+``mdt_pk_cand_chk``  11    lvm, pk                   4,986
+                                                     (``a_survivor_outranks``)
+``mdt_pk_chk``       17    lvm, pk                   18 (``a_rec_notpl_asat``)
+``mdt_pk_rec_chk``   4     lvm, pk                   10,859
+                                                     (``a_end_with_last``)
+``mdt_ram_2p_chk``   2     lvm, pk, reg, reg512, wr  242 (``a_no_write_masked``)
+``mdt_reg_chk``      20    reg, reg512               35 (``a_load_not_in_job``)
+``mdt_sch_chk``      21    sch                       30 (``a_tpl_not_in_scan``)
+``mdt_sdf_bf_chk``   4     lvm, sdf, sdf256, sdf512  14,783 (``a_size_built``)
+``mdt_sdf_plan_chk`` 4     lvm, sdf, sdf256, sdf512  220 (``a_records_there``)
+``mdt_sdf_tw_chk``   1     lvm, sdf, sdf256, sdf512  2,698
+                                                     (``a_conflict_flush``)
+``mdt_xsp_chk``      1     lvm, sdf, sdf256, sdf512  864,055 (``a_one_access``)
+``mdt_seq_chk``      10    seq                       27 (``a_timeout_taken``)
+``mdt_tdc_chk``      12    tdc                       44 (``a_drop_cause``)
+``mdt_wr_chk``       14    wr                        30 (``a_quiet_in_reset``)
+==================== ===== ========================= ==========================
+
+The assertions of ``mdt_hst_chk`` ``a_bin_range`` and ``a_start_size``
+exist only when ``MAX_BINS`` is below 2,048, so only hst512 elaborates them
+(879,322 and 880 cycles). Both check the unit's inputs, so no fault of
+``mdt_hst`` can make them fail. The rarest conditions are the NOTPL record
+(``a_rec_notpl_asat`` and ``a_rec_notpl_none``, 18 records), the shot
+time-out of ``mdt_seq`` (27 cycles), the start of a template job in
+``mdt_sch`` (30 cycles) and the full-FIFO drop of ``mdt_tdc``
+(``a_full_drops`` and ``a_drop_cause``, 44 cycles on 10 of the 16
+channels).
+
 
 A check that counts enabling cycles can still be written so that it never
 fails. Each of the following checks was therefore shown to fail on a
