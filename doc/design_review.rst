@@ -234,8 +234,8 @@ CR-19 The unit benches drew their stimulus from the testbench    Each case is se
       name length had equal stimulus and the seed                bench tap draw above the 12-bit range,
       changed nothing                                            which was fixed
 CR-20 Checks that could not fail: the writer bench  testbench    Each phase of the writer bench needs        ``wr.wrap4k``, ``wr.random``, ``hst.sizes``, ``hst512.*``,
-      with no written record, the histogram bench's              written records, hst counts what the unit   ``pil.reset``, the script of ``make antecedents`` run by
-      nonzero-bin count from its own model,                      read, pil.reset fails on output during      hand (Verification Plan, section 8.6)
+      with no written record, the histogram bench's              written records, hst counts what the unit   ``pil.reset``, ``make antecedents`` on commit cc60fb4
+      nonzero-bin count from its own model,                      read, pil.reset fails on output during      (Verification Plan, section 8.6)
       ``pil.reset`` checking its own queue, and the              reset, the range checks exist only for
       RAM range assertions on power-of-two depths                other depths; a ``hst512`` bench elaborates
                                                                  the size checks of ``mdt_hst_chk``
