@@ -234,8 +234,8 @@ CR-19 The unit benches drew their stimulus from the testbench    Each case is se
       name length had equal stimulus and the seed                bench tap draw above the 12-bit range,
       changed nothing                                            which was fixed
 CR-20 Checks that could not fail: the writer bench  testbench    Each phase of the writer bench needs        ``wr.wrap4k``, ``wr.random``, ``hst.sizes``, ``hst512.*``,
-      with no written record, the histogram bench's              written records, hst counts what the unit   ``pil.reset``, the script of ``make antecedents`` run by
-      nonzero-bin count from its own model,                      read, pil.reset fails on output during      hand (Verification Plan, section 8.6)
+      with no written record, the histogram bench's              written records, hst counts what the unit   ``pil.reset``, ``make antecedents`` on commit cc60fb4
+      nonzero-bin count from its own model,                      read, pil.reset fails on output during      (Verification Plan, section 8.6)
       ``pil.reset`` checking its own queue, and the              reset, the range checks exist only for
       RAM range assertions on power-of-two depths                other depths; a ``hst512`` bench elaborates
                                                                  the size checks of ``mdt_hst_chk``
@@ -258,4 +258,9 @@ CR-24 The inputs of ``mdt_wr`` from flip-flops of   layout       A flop-input cl
       other units had the 0 ns minimum and 5 ns                  and 0.3 ns minimum, and a larger hold       RAM stages with the margin (met); the run of
       maximum of a block port, which stacked hold                margin for units with SRAM data inputs      ``mdt_wr`` has not finished (known issue K6)
       buffers on setup paths
+CR-25 A CODED frame with one enabled channel fed    data         The feeder of an empty lane flushes the     ``sch.tpl_one_channel``, ``a_tpl_followed`` of
+      its template job to both lanes, and the empty              template job fed to it, and the lane        ``mdt_sch_chk``, top-level cases of one-channel
+      lane had no flush behind it, so lane 1 stored              amount of such a frame is that flush        template frames (Verification Plan, section 6)
+      a template spectrum formed with the next
+      job's settings
 ===== ============================================= ============ =========================================== ==============================================================

@@ -95,7 +95,8 @@ The following table lists the contract checks.
 Check                      Where
 ========================== =====================================================
 fire at least CFG_PERIOD   laser model
-apart
+after the previous fire,
+across STOP and RUN
 one-cycle fire strobe,     laser model
 dither and shot ID held
 shot ID from 0, +1 a fire  laser model
@@ -111,6 +112,26 @@ no fire from reset until   top testbench
 RUN and the end of the
 sweep
 ========================== =====================================================
+
+The spacing is measured between fire strobes, because a shot starts with
+its strobe (Interface Specification, section 4.1). Every fire after the
+first one since reset must come at least CFG_PERIOD cycles after the
+previous fire. No case of the specification allows a shorter spacing. The
+first shot after a RUN and the first shot of a frame held at admission
+wait for the period and may come later (sections 6.1 and 6.3). DITHER
+delays the laser pulse behind the strobe and leaves the strobe spacing as
+it is, so two laser pulses can be up to 255 ns closer than CFG_PERIOD
+cycles. The check therefore runs on across STOP and RUN in every case. It
+starts anew at reset, for which the specification gives no spacing. The
+period is the one the testbench last set. While a settings change is
+pending, the frame of the next fire is not known, so the testbench sets
+the smaller of the old and the new CFG_PERIOD. At the first fire after
+each RUN of the testbench the model prints its spacing (``LASER first
+fire after RUN``).
+
+The last-of-shot check skips the first fire after a RUN of the testbench.
+The testbench may have written a new CFG_CH_EN by then, and the model no
+longer knows the enabled channels of the previous shot's frame.
 
 The contract checker ignores a fire while the block is in reset. Flops and
 memories start from random values, and when the reset synchronizer's output
@@ -133,6 +154,15 @@ access phase. It fails on PREADY high in reset, on a
 wait state later than three edges after reset release (the Interface
 Specification allows one), on a PREADY time-out, and on unknown PSLVERR or
 PRDATA.
+
+PPROT is ignored by the block (Interface Specification, section 2), so the
+model drives a random PPROT on every transfer, held from the setup phase to
+the end of the access phase. It is drawn from a generator of its own,
+seeded from the run's seed (``+verilator+seed``) and the case name when the
+first transfer starts, so the other random streams of a case are the same
+as without it. The seed is printed with the first transfer (``APB PPROT
+seed``). ``top.regs_spec`` also forces PPROT to 7 for a read of ID and a
+write and read of CFG_GATE.
 
 By default a call is answered on the falling edge after its access phase,
 so the next call of the same process leaves at least one idle cycle. In
@@ -863,17 +893,210 @@ tdc_lost_last              Directed events, channel 4 silent on shot 4:
                            frame 0 only, every record bit-exact.
 ========================== =================================================
 
+The cases of the following table check the counter wraps and saturations
+of the Interface Specification (sections 4.1, 6.1, 7 and 10). None of these
+limits is reached by counting. A top-level run of four channels simulates
+about 820 cycles per second of CPU time (frame_wrap with seed 1, 23,680
+cycles in 29 s), so the 65,536 fires of the shot ID wrap, at least 2.1
+million cycles at the shortest period of 32, would take about 43 minutes.
+An earlier form of shot_id_wrap that fired 68,000 shots at CFG_PERIOD 32 on
+channels 0 and 8 with few photons did not finish its first frame of 4,000
+shots (128,000 cycles) in 44 s of CPU time.
+The frame number would need 65,536 frames and a statistic 2^32
+increments, and a frame of a case holds a few thousand events of a
+channel. Each of these counters therefore starts from a preloaded value.
+The testbench forces the counter register to the start value over one
+rising clock edge and releases it (task ``preload_apply`` of
+``tb_mdt_top``), and real events then carry the count across the limit.
+The preload is the only place where a top-level case names a register
+inside the design, and the count up to the start value is not simulated.
+A preloaded STAT_* register must read back its start value before the case
+goes on. The saturated-bin field of a frame record counts at most 16 x
+2,048 = 32,768 bins, so its limit of 65,535 is reached only through the
+preload.
+
+========================== =================================================
+Case                       Scenario and checks
+========================== =================================================
+shot_id_wrap               Next shot ID preloaded to 65,532 before RUN,
+                           PULSE, 256 bins, channels 0 and 8, three frames
+                           of 8 shots at CFG_PERIOD 100. laser_shot_id
+                           equals 65,532 plus the fire count modulo 2^16 on
+                           every fire and returns to 0 exactly once. Frame 0
+                           (shot IDs 65,532 to 65,535 and 0 to 3) and the
+                           frames after it are bit-exact with the model,
+                           STAT_FRAMES 3.
+frame_wrap                 Frame number preloaded to 65,532 before RUN, six
+                           frames of 6 shots on four channels: frame records
+                           and their records numbered 65,532 to 65,535, 0
+                           and 1, the buffer flag alternating from 0, every
+                           record bit-exact, STAT_FRAMES 6, FRAME_DONE.
+stat_saturate              All seven STAT_* preloaded to 2^32 - 3 while
+                           idle. Then stalled frames of 4 shots with four
+                           SLVERR responses and a ring of 24 not read for
+                           three frames, a frame of 90 shots with a
+                           saturated bin on four channels and TDC drops on
+                           one, and a frame whose shots all time out. After
+                           each part every counter must read its start
+                           value plus its real increments, held at 2^32 -
+                           1. IRQ_STATUS holds FRAME_DONE, TDC_DROP,
+                           SHOT_TMO, REC_DROP and AXI_ERR, and CLR_STAT
+                           clears all seven from the limit.
+count_saturate             Channels 0 and 8 get 4,320 events on one bin a
+                           frame, channel 1 loses events on a full FIFO and
+                           channel 9 has 180 out-of-gate events. Frame 0 is
+                           not preloaded. Frame 1 starts from 65,530
+                           accepted (channel 0), 65,500 dropped (channel 1),
+                           65,500 out of gate (channel 9) and 65,534
+                           saturated bins. Frame 2 starts from 30,000 and
+                           40,000 dropped (channels 1 and 9, so only their
+                           sum passes 65,535), 61,000 accepted (channel 8),
+                           65,000 out of gate and 65,530 saturated bins.
+                           CH_RATE and CH_OOG, read after each frame, equal
+                           the start value plus the model's count, held at
+                           65,535. The drop counts come from STAT_DROP. The
+                           frame record's drops equal the sum of the
+                           channels' drop counts and its saturated bins the
+                           start value plus the model's, both held at
+                           65,535. A second run of held 2-shot frames
+                           preloads the held-cycle count of frame 5 to
+                           65,530 while it waits: its stall field must read
+                           65,535, frames 4 and 6 a hold below it, and
+                           STAT_STALL counts the held frames.
+========================== =================================================
+
+The following table gives the registers that these cases force, with the
+moment of the preload.
+
+====================== ========================================== =========================
+Counter                Register in ``u_dut``                      Forced
+====================== ========================================== =========================
+shot ID                ``u_seq.seq_next_id`` (next fire's ID)     idle, before RUN
+frame number           ``u_sch.sch_frame_r`` (next frame's        idle, before RUN
+                       number)
+STAT_*                 ``u_reg.u_stat.g_stat[i].stat_count``      idle, after the sweep
+CH_RATE                ``u_tdc.g_chan[c].u_chan.tdc_accepted``    after the frame's first
+                       and ``tdc_dropped``                        fire, before its events
+CH_OOG                 ``u_tdc.g_chan[c].u_chan.tdc_out_of_gate`` as CH_RATE
+frame record saturated ``u_sch.sch_sat_r[b]`` (buffer b)          as CH_RATE
+frame record stall     ``u_seq.seq_stall_count``                  30 cycles into the hold
+====================== ========================================== =========================
+
+The cases of the following table make two requests of the Interface
+Specification, section 12, meet in one cycle. The cycle of the internal
+event is not seen at the ports, so each case places one firmware access per
+event at every edge of a window around it and judges each point by its
+offset from the edge on which the event takes effect. A write takes effect
+on the edge that ends its access phase. irq follows IRQ_STATUS with a fixed
+delay, which the fall of irq after a W1C write of a pending cause gives, so
+a cause is raised on its irq rise less that delay. A read sees a register a
+fixed number of edges late (its read lag), so a register changes on the
+edge of its read threshold less one and less the lag. Reads of IRQ_STATUS
+around the raise of a cause give the lag of IRQ_STATUS. For another
+register the lag comes from reads 2, 3 and 4 edges after a write that
+changes it (CLR_STAT for STAT_AXI_ERR, RING_BASE while idle for RING_HEAD,
+STOP for STATUS.RUNNING). A read 2 edges after a write cannot tell a lag of
+0 from 1, and then the lag of IRQ_STATUS is taken. A case fails when a delay differs between points,
+when the reads around an event do not split into one run before it and one
+after it, or when no point of a pair met its event in the same cycle. Each
+case prints the edges it found (``MEET-EDGES``) and the points that met
+their event (``MEET-COUNT``). The memory answers every burst 24 cycles
+after its last beat, without stalls, and the last shot of every frame is
+dark, with the lone last-of-shot of every channel 31 cycles after the fire.
+The frames are PULSE or CODED at 256 bins with channels 0 and 4 and every
+record is compared bit-exactly with the model.
+
+========================== =================================================
+Case                       Scenario and checks
+========================== =================================================
+meet_response              One burst at a time is answered with SLVERR,
+                           which raises AXI_ERR, counts in STAT_AXI_ERR and
+                           moves RING_HEAD. At every edge from 3 before to
+                           8 after the expected response six probes, each
+                           on its own response: reads of IRQ_STATUS,
+                           STAT_AXI_ERR and RING_HEAD (the thresholds), a
+                           W1C write of AXI_ERR, CLR_STAT and a RING_TAIL
+                           write of the records read since the last one.
+                           AXI_ERR must stay set after a W1C write on or
+                           before its raise edge and be clear after a later
+                           one. STAT_AXI_ERR (at least 4 before) must read
+                           1 after a CLR_STAT before the count edge and 0
+                           after one on or after it. After a RING_TAIL
+                           write RING_TAIL must read the written value and
+                           RING_HEAD the value after the response. A
+                           RING_HEAD read or RING_TAIL write is kept only
+                           when no other response comes within 12 edges
+                           before the armed one or before the RING_HEAD
+                           read after it. One more frame after a CLR_STAT
+                           while idle for the statistics checks.
+meet_prepare_first         After a reset the settings, the ring and RUN are
+                           written in the sweep, so the first frame is
+                           prepared when the sweep ends and STATUS.BUSY
+                           rises with it. The read lag comes from reads of
+                           IRQ_STATUS around 12 error responses first. Nine
+                           edges around the first BUSY seen by reads back to
+                           back, each with a reset for each of: a STATUS
+                           read (the BUSY threshold gives the preparation
+                           edge), STOP (a whole frame of 4 shots on or after
+                           the preparation edge, no fire before it) and a
+                           CFG_PERIOD write from 300 to 400 (a first fire
+                           gap of 300 on or after the preparation edge and
+                           400 before it, CFG_PERIOD reading 400 and a gap
+                           of 400 in the second frame).
+meet_prepare_next          While running, the next frame is prepared a
+                           fixed time after the last fire of a frame, which
+                           no port shows. A search finds the offset from
+                           the last fire from which a CFG_PERIOD write is no
+                           longer taken by the next frame. At nine offsets
+                           around it: a CFG_PERIOD write, CFG_LOCK set after
+                           a CFG_PERIOD write that the last snapshot does
+                           not hold (the next frame has the new period when
+                           the lock came too late and the last one
+                           otherwise, and the frame after it repeats the
+                           snapshot under the lock), and STOP (the next
+                           frame runs whole or not at all). Section 12 has
+                           none of the three seen by a preparation in its
+                           cycle, so all three must switch at one offset,
+                           which is taken as the preparation edge.
+meet_template              CODED, two 32-chip templates that LOAD_TPL swaps.
+                           A LOAD_TPL while frame k acquires makes the
+                           spectrum stale, so frame k + 1 gets a template
+                           job a fixed time after the last fire of frame k.
+                           STATUS.TPL_JOB read thresholds less the read lag
+                           give the edges on which the job starts and ends.
+                           At eight edges around each, a STATUS read and a
+                           LOAD_TPL. LOAD_TPL must get PSLVERR from the edge
+                           after the start up to the end edge and be taken
+                           before the start and after the end. In the cycle
+                           of the start either outcome is taken. The model
+                           gives frame k + 1 the template of an accepted
+                           LOAD_TPL before the start, and the next frame the
+                           one accepted after the end, so the records show
+                           which buffer the job read.
+========================== =================================================
+
+Three pairs of section 12 are not forced. The cycle in which a lane offers
+a record is not seen at the ports, so no case can tell whether the records
+of the two lanes met, although the symmetric channels of tdc_distinct_rate
+and of the meet cases make it likely. RUN can meet a preparation only while
+the block is running, where RUN is ignored. The ring-full check's use of
+the new RING_TAIL from the next cycle matters only for a record that
+reaches the head of the record FIFO in that cycle with the ring full, and
+that cycle is not seen at the ports either. meet_template does not check
+that a LOAD_TPL taken before a job start leaves the spectrum stale, because
+every point loads the next template before the next frame.
+
 The enabled channels are dealt alternately to the two lanes (Interface
 Specification, section 9), so a CODED frame with one enabled channel gives
 lane 1 no channel. The cases of the following table run such a frame with
 the template job and then a CODED frame with channels 0 to 3 at the same N
 and CFG_SCALE_FWD.AUTO. That frame gets no template job (Interface
 Specification, section 6.1), so channels 1 and 3, which lane 1 processes,
-are correlated with the spectrum made in the first frame. Both run three frames of
-512 bins of 1 LSB, gate 200, 100 shots at CFG_PERIOD 64, MULTI_EVENT with
-DITHER and AUTO set, with a zero-sum template of 32 chips of +-8,000 and a
-coded echo of 3 photons a shot in every channel (half an echo, ambient
-light and foreign lidar as in the coded_zs cases). The run is continuous.
+are correlated with the spectrum made in the first frame. Both cases run
+three frames of 512 bins of 1 LSB, gate 200, 100 shots at CFG_PERIOD 64,
+MULTI_EVENT with DITHER and AUTO set, with a zero-sum template of 32 chips
+of +-8,000 and a coded echo of 3 photons a shot in every channel (half an
+echo, ambient light and foreign lidar as in the coded_zs cases). The run is continuous.
 The settings of each frame are written under CFG_LOCK while the frame
 before it acquires, and each frame is read from the ring while the next
 one still acquires, so that every frame is compared bit-exactly with the
@@ -1206,6 +1429,96 @@ acquiring buffer in DRAIN, BUSY low with a write outstanding, -32,768
 taken as 32,767 by the model, FRAME_DONE with every frame record dropped,
 one timeout for a lost last-of-shot). Every copy failed on its line with
 seed 1.
+
+The cases of section 12 of the Interface Specification were added after
+that. The following table gives their results with seed 1 (``make
+run-top.<case>``, run two at a time through ``scripts/run_tests.sh`` on one
+bench build, commit 355c3d3) on a machine shared with layout runs (load
+average about 25 on 8 cores). Wall is the simulator's wall time on that
+machine. Every record of every frame was bit-exact with the model. The
+failing cases end at their case end with the single failure line of their
+row in ``dv/known_failures.txt``. meet_prepare_first runs above the two
+minutes aimed at for a case, because each of its 27 points needs a reset
+and a sweep of 1,024 cycles. With seed 2 (``scripts/run_tests.sh`` with
+SEEDS=2 on the same build) meet_response and meet_prepare_next matched
+their known-failure signatures and meet_template passed.
+meet_prepare_first has not been run with seed 2.
+
+================== ======== ====== ==============================================
+Case               Result   Wall   Note
+================== ======== ====== ==============================================
+meet_response      fail     592 s  known issue K11. 93,500 cycles, 72 probes
+                                   kept, none lost. irq 2 edges behind
+                                   IRQ_STATUS. After the SLVERR handshake on
+                                   edge B, RING_HEAD moves on B, AXI_ERR is
+                                   raised on B + 1 and STAT_AXI_ERR counts on
+                                   B + 2 (read lag 1 for all three). A W1C on
+                                   B + 1 keeps AXI_ERR, a RING_TAIL write on B
+                                   takes effect with the head update, a
+                                   CLR_STAT on B + 2 leaves 0 and one on B + 1
+                                   also leaves 0. One point of each pair met
+                                   its event
+meet_prepare_first fail     860 s  known issue K12. 134,000 cycles, 28 resets.
+                                   SWEEP reads low from edge 1,027 after the
+                                   release, RUNNING from 1,028 and BUSY from
+                                   1,029, so the first frame is prepared on
+                                   edge 1,027. A CFG_PERIOD write on 1,026 is
+                                   taken (gap 400), one on 1,027 or later is
+                                   not (gap 300), and the second frame has
+                                   400. A STOP on 1,025 or earlier stops the
+                                   frame, one on 1,026 or later does not. One
+                                   point of each kind on 1,027
+meet_prepare_next  fail     519 s  known issue K12. 82,700 cycles. A
+                                   CFG_PERIOD write and CFG_LOCK switch at
+                                   last fire + 40, STOP at + 39. One point of
+                                   each kind at + 40
+meet_template      pass     527 s  46 frames and 187 records bit-exact. The
+                                   template job runs from last fire + 827 to
+                                   + 1,085 (STATUS read lag 1). LOAD_TPL in the
+                                   cycle of the job start is taken and the job
+                                   reads the new template, from the next edge
+                                   it gets PSLVERR, in the job's last cycle too,
+                                   and from the edge after it is taken
+================== ======== ====== ==============================================
+
+The counter cases were added after that. The following table gives their
+results on the bench of commit 6a441be (``make run-top.<case> SEEDS="1
+2"``, two cases at a time on a machine shared with layout runs). CPU is the
+simulator's CPU time of seed 1. The wall time was 5 to 32 times longer,
+because the layout runs took most of the machine. Every record of every
+frame was bit-exact with the model, and every preloaded STAT_* register
+read back its start value.
+
+============== ======== ====== ===============================================
+Case           Result   CPU    Note
+============== ======== ====== ===============================================
+shot_id_wrap   pass     5 s    IDs 65,532 to 65,535 and 0 to 19 on 24 fires,
+                               back to 0 once, frame 0 across the wrap
+frame_wrap     pass     25 s   frames 65,532 to 65,535, 0 and 1
+stat_saturate  pass     63 s   every counter at 0xFFFFFFFF after 4 to 180
+                               increments from 0xFFFFFFFD, IRQ_STATUS 0x37,
+                               all seven 0 after CLR_STAT
+count_saturate pass     128 s  frame 1: CH_RATE[0] 0x0000FFFF, CH_RATE[1]
+                               0xFFFF2F1C, CH_OOG[9] 0xFFFF, drops and
+                               saturated bins 65,535. Frame 2: drops 65,535
+                               from 30,180 and 40,000, CH_RATE[8] 0xFF28
+                               accepted, saturated bins 65,533. Frame 5 stall
+                               65,535, frames 4 and 6 held 1,720 and 1,693
+                               cycles
+============== ======== ====== ===============================================
+
+shot_id_wrap, frame_wrap and count_saturate passed with seeds 1 and 2, and
+seed 2 printed the same figures as seed 1. stat_saturate passed with seed
+1, and its run with seed 2 had not finished when these results were
+written, so it has no result with seed 2. An earlier build of the same
+cases, which differed only in shot_id_wrap, passed frame_wrap and
+count_saturate with seeds 1 and 2 and stat_saturate with seed 1, with the
+same figures. The timed-out part of stat_saturate ran one frame instead of
+the two it asks for, because the frames whose frame record was dropped in
+its first part count toward the frames it waits for. Its four timeouts
+still take STAT_SHOT_TMO across the limit.
+
+No check of these cases was shown to fail on a scratch copy of the bench.
 
 6.2 Random initial state
 ------------------------
@@ -1777,62 +2090,127 @@ hold a path in the copy.
 ------------------
 
 A concurrent assertion whose antecedent is never true passes without
-checking anything. ``dv/checkers/antecedents.py`` counts the cycles in
-which each assertion of ``dv/checkers`` and ``dv/common`` is enabled. It
-copies the repository into a build folder and adds after every assertion
+checking anything. ``make antecedents`` counts the cycles in which each
+concurrent assertion of ``dv/checkers`` and ``dv/common`` is enabled over
+every case of the unit benches. Its script, ``dv/checkers/antecedents.py``,
+copies the repository into the build folder and adds after every assertion
 a second one under the same clock and ``disable iff``, whose property is
-the negated antecedent (the whole property for an assertion without an
-implication), so that its action block counts the enabling cycles without
-reporting an error. It then builds the named benches on the copy, runs all
-their cases and prints the count of every assertion summed over the cases
-and instances. The script fails when a bench fails a case, when an
-assertion of a checker that the benches bind never counts a cycle, or when
-it is not elaborated at all, unless the assertion is named with
-``--allow``. ``make antecedents`` runs it over every unit bench with the
-allowed rows of the following table that no unit bench elaborates. It is
-not part of ``make check``. The figures below come from runs of the script
-by hand, before the make target was added, and the target itself has not
-yet been run to its end.
+the negated antecedent, so that its action block counts the enabling cycles
+without reporting an error. An assertion without a top-level implication is
+counted in every cycle outside its ``disable iff``. The script builds the
+benches on the copy, runs each of their cases with seed 1 and sums the
+count of every assertion over the cases and instances. The target is not
+part of ``make check``.
 
-The instrumentation was run with seed 1 over every case of the benches
-wr, reg, reg512, pk, sch, hst, seq, tdc, fir, pil and sdf, on the RTL of
-commit 955dc2c, by an earlier form of the script that labelled the counts
-without their module. The script itself was run over wr, hst, hst512,
-sdf256, sdf512 and lvm, and gave the same counts where both ran. Every
-assertion of the checkers these benches bind counted enabling cycles, with
-the exceptions in the following table. The top-level bench, and so
-``mdt_apb_chk`` and ``mdt_top_chk``, was not run this way.
+Two kinds of check are not measured this way. The three immediate
+assertions of ``mdt_wr_chk`` are not counted at all, and ``a_result_order``
+of ``mdt_pk_chk``, whose implication sits inside an ``and``, is counted in
+every cycle rather than in the cycles of its antecedent.
 
-=================================== ========================================
-Assertion                           Count
-=================================== ========================================
-``mdt_hst_chk`` ``a_bin_range``,    not elaborated in hst, because both
-``a_start_size``                    exist only when ``MAX_BINS`` is below
-                                    2,048. The hst512 bench was added for
-                                    them, where they counted 879,322 and
-                                    880 cycles. Both check the unit's
-                                    inputs, so no fault of ``mdt_hst`` can
-                                    make them fail.
-``mdt_wr_chk`` ``a_frame_kept``     not elaborated in the writer bench,
-                                    which builds with
-                                    ``MDT_WR_FRAMES_UNSPACED`` (Control
-                                    Units, section 4). Runs in the top-level
-                                    bench, not counted here.
-``mdt_tdc_chk`` ``a_full_drops``,   44 cycles over the cases, on some
-``a_drop_cause``                    channels only
-``mdt_sdf_tw_chk``                  281 cycles, in some twiddle slots only
-``a_conflict_flush``
-``mdt_ram_2p_chk``                  not elaborated. An address of
-``a_wr_addr_range``,                clog2(DEPTH) bits cannot pass a depth
-``a_rd_addr_range``,                that is a power of two, which every RAM
-``mdt_ram_sp_chk`` ``a_addr_range`` of the design has, so these checks
-                                    could never fail and now exist only for
-                                    other depths. They counted cycles
-                                    before that change.
-=================================== ========================================
+The script gives every assertion one of the following verdicts.
 
-A run of the script therefore needs ``--allow`` for every assertion of the
-table that was not elaborated in the benches it runs.
+================ ==========================================================
+Verdict          Condition
+================ ==========================================================
+enabled          at least one enabling cycle, summed over the benches that
+                 bind its checker
+NEVER ENABLED    elaborated in a bench that binds its checker, and never
+                 enabled
+NOT ELABORATED   its checker is bound, but no bench elaborates the
+                 assertion (a generate branch or a define leaves it out)
+NOT BOUND        no bench of the run binds its checker
+================ ==========================================================
+
+A run fails when a bench does not build or fails a case, and when an
+assertion has any verdict other than enabled without being named with
+``--allow``. It also fails when an allowed row names no assertion or counts
+a cycle, so the list cannot go stale. ``make antecedents`` runs the benches
+wr, reg, reg512, pk, pk_arith, sch, hst, hst512, seq, tdc, fir, pil, sdf,
+sdf256, sdf512 and lvm with the allowed rows of the following table.
+
+=================================== =============== ==========================
+Assertion                           Verdict         Reason
+=================================== =============== ==========================
+``mdt_wr_chk`` ``a_frame_kept``     NOT ELABORATED  The writer bench offers
+                                                    frame records back to
+                                                    back, which ``mdt_sch``
+                                                    never does, and builds
+                                                    with
+                                                    ``MDT_WR_FRAMES_UNSPACED``
+                                                    (Control Units, section
+                                                    4). Only the top-level
+                                                    bench elaborates it.
+``mdt_ram_2p_chk``                  NOT ELABORATED  An address of
+``a_wr_addr_range``,                                clog2(DEPTH) bits cannot
+``a_rd_addr_range``                                 pass a depth that is a
+                                                    power of two, which every
+                                                    RAM of the design has, so
+                                                    these checks exist only
+                                                    for other depths.
+``mdt_ram_sp_chk`` ``a_addr_range`` NOT BOUND       As above. It is the only
+                                                    assertion of its checker,
+                                                    so no bench prints a count
+                                                    of that checker and the
+                                                    script takes it as not
+                                                    bound.
+``mdt_apb_chk``, all 12 assertions, NOT BOUND       Both checkers are bound
+``mdt_top_chk``                                     to ``mdt_top``, which only
+``a_wr_busy_under_sch``,                            the top-level bench
+``a_ring_write_idle``                               elaborates. That bench is
+                                                    not run by the target, so
+                                                    these 14 assertions have
+                                                    no count here.
+=================================== =============== ==========================
+
+``make antecedents JOBS=2`` was run to its end on the RTL and benches of
+commit cc60fb4, with the script and allowed rows of this section and with
+``TEST FAILED`` added to the messages of ``mdt_sch_chk`` and
+``mdt_sdf_chk``, which changes no check. The machine was shared with layout
+runs (load average about 25 on 8 cores). It took 2 h 17 min (8,218 s), ran 187 cases of the 16
+benches, all of which passed, and ended with ``ANTECEDENTS PASS``. Of the
+191 concurrent assertions, 173 were enabled, 3 were not elaborated and 15
+were not bound, each of these 18 an allowed row. No assertion was elaborated
+and never enabled. The following table gives the assertions of every bound
+checker module, the benches that bind it and its lowest count over the run.
+
+==================== ===== ========================= ==========================
+Checker module       Count Benches                   Lowest count (assertion)
+==================== ===== ========================= ==========================
+``mdt_fifo_chk``     4     fir, hst, hst512, lvm,    647,723 (``a_count_step``)
+                           pk, tdc, wr
+``mdt_fir_chk``      9     fir, lvm                  258 (``a_cmax_range``)
+``mdt_hst_chk``      18    hst, hst512               880 (``a_start_size``)
+``mdt_hst_eng_chk``  4     hst, hst512               16,668,128
+                                                     (``a_inc_bound``)
+``mdt_pil_chk``      17    lvm, pil                  67 (``a_scale_tpl_limit``)
+``mdt_pk_cand_chk``  11    lvm, pk                   4,986
+                                                     (``a_survivor_outranks``)
+``mdt_pk_chk``       17    lvm, pk                   18 (``a_rec_notpl_asat``)
+``mdt_pk_rec_chk``   4     lvm, pk                   10,859
+                                                     (``a_end_with_last``)
+``mdt_ram_2p_chk``   2     lvm, pk, reg, reg512, wr  242 (``a_no_write_masked``)
+``mdt_reg_chk``      20    reg, reg512               35 (``a_load_not_in_job``)
+``mdt_sch_chk``      21    sch                       30 (``a_tpl_not_in_scan``)
+``mdt_sdf_bf_chk``   4     lvm, sdf, sdf256, sdf512  14,783 (``a_size_built``)
+``mdt_sdf_plan_chk`` 4     lvm, sdf, sdf256, sdf512  220 (``a_records_there``)
+``mdt_sdf_tw_chk``   1     lvm, sdf, sdf256, sdf512  2,698
+                                                     (``a_conflict_flush``)
+``mdt_xsp_chk``      1     lvm, sdf, sdf256, sdf512  864,055 (``a_one_access``)
+``mdt_seq_chk``      10    seq                       27 (``a_timeout_taken``)
+``mdt_tdc_chk``      12    tdc                       44 (``a_drop_cause``)
+``mdt_wr_chk``       14    wr                        30 (``a_quiet_in_reset``)
+==================== ===== ========================= ==========================
+
+The assertions of ``mdt_hst_chk`` ``a_bin_range`` and ``a_start_size``
+exist only when ``MAX_BINS`` is below 2,048, so only hst512 elaborates them
+(879,322 and 880 cycles). Both check the unit's inputs, so no fault of
+``mdt_hst`` can make them fail. The rarest conditions are the NOTPL record
+(``a_rec_notpl_asat`` and ``a_rec_notpl_none``, 18 records), the shot
+time-out of ``mdt_seq`` (27 cycles), the start of a template job in
+``mdt_sch`` (30 cycles) and the full-FIFO drop of ``mdt_tdc``
+(``a_full_drops`` and ``a_drop_cause``, 44 cycles on 10 of the 16
+channels).
+
 
 A check that counts enabling cycles can still be written so that it never
 fails. Each of the following checks was therefore shown to fail on a
