@@ -1096,13 +1096,14 @@ are correlated with the spectrum made in the first frame. Both cases run
 three frames of 512 bins of 1 LSB, gate 200, 100 shots at CFG_PERIOD 64,
 MULTI_EVENT with DITHER and AUTO set, with a zero-sum template of 32 chips
 of +-8,000 and a coded echo of 3 photons a shot in every channel (half an
-echo, ambient light and foreign lidar as in the coded_zs cases). The run is continuous.
+echo, ambient light and foreign lidar as in the coded_zs cases). The
+stronger echo has no spread, so that its photons land on their chips. The run is continuous.
 The settings of each frame are written under CFG_LOCK while the frame
 before it acquires, and each frame is read from the ring while the next
 one still acquires, so that every frame is compared bit-exactly with the
 model under its own settings. Exactly one template job must be seen on
 STATUS.TPL_JOB and required by the stale-spectrum rule. In every CODED
-frame each enabled channel must have an echo record within 2 bins of its
+frame each enabled channel must have an echo record within 1 bin of its
 stronger echo, read from the ring memory after the run, and the case ends
 with an interrupt check. The float model is not run, because the few
 detections of five channel frames would turn a single selection miss of

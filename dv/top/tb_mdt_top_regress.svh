@@ -4447,7 +4447,7 @@ endtask
 // still acquires, so the ring never holds the next frame's records, and
 // every frame is checked against the model with its own settings.
 localparam TPL_ONE_SHOTS = 100;
-localparam TPL_ONE_TOL = 2;
+localparam TPL_ONE_TOL = 1;
 
 task automatic tpl_one_fires(input int count);
   while (u_laser.fires < count) @(negedge clk);
@@ -4535,6 +4535,11 @@ task automatic case_tpl_one_channel(input bit second_coded);
   tpl_balanced(tpl, 32, 8000, 64'd4512);
   load_template(tpl);
   photons_coded(cfg[0], tpl, 32, 3.0, 2.0);
+
+  // The stronger echo lands on its chips. A spread of 2 LSB over 1 LSB
+  // chips blurs the main return so much that its maximum moves by up to
+  // 3 bins, and the ranges could then not be judged against the echoes.
+  for (int c = 0; c < NC; c++) u_tdc.echo_sigma[c][0] = 0.0;
   wait_tpl_job(0);
   job_watch = 1;
   start_run();
