@@ -446,12 +446,13 @@ position of slot 4 in ``mdt_ffw`` and the down position of slot 4 in
 port-to-port paths, as are the paths of a control block from an input to
 an output port.
 
-The plan engine, the two control blocks, the flop feedback stage
-``sdf_ffw_bf6``, the forward RAM stages ``sdf_ffw_bf9`` and
-``sdf_ffw_bf10`` and the forward twiddle slot ``sdf_ffw_tw4`` meet every
-target (section 6). The first run of
-``sdf_fiv_bf10`` misses hold at the fast corner by 0.051 ns. The other
-blocks have no finished run yet.
+The plan engine, the two control blocks, both flop feedback stages
+(``sdf_ffw_bf6``, ``sdf_fiv_bf6``), the RAM stages ``sdf_ffw_bf9``,
+``sdf_ffw_bf10`` and ``sdf_fiv_bf10`` and the twiddle slots
+``sdf_ffw_tw3``, ``sdf_ffw_tw4`` and ``sdf_fiv_tw4`` meet every target
+(section 6). ``sdf_fiv_bf10`` met in its second run, after a first run
+that missed hold at the fast corner by 0.051 ns. The inverse twiddle slot
+``sdf_fiv_tw3`` has no finished run yet.
 
 6 Results
 =========
@@ -465,8 +466,12 @@ whole design elaborated by Yosys (hierarchy and processes) had the same
 modules with the same statistics at both commits, apart from
 ``mdt_sch_feed``, ``mdt_pk_cand`` and ``mdt_reg``. Commit 955dc2c has the
 release RTL with the flop-input class of ``mdt_wr`` and the hold margins
-of section 4. The RTL of ``mdt_sch`` and ``mdt_pil`` has changed since
-their runs. Cells and area are those of the finished layout, with clock
+of section 4. Commit cc60fb4 has the RTL and layout constraints of commit
+955dc2c (only the timing-check scripts of ``make sta`` changed between
+them). The RTL of ``mdt_sch`` and ``mdt_pil`` has changed since their
+runs, that of ``mdt_sch`` last in commit 4190626 (the flush of a template
+job on a lane with no channel, Design Review, CR-25), which changes no
+other unit. Cells and area are those of the finished layout, with clock
 and repair buffers. Slack is in ns.
 
 ============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
@@ -481,11 +486,14 @@ sdf_ffw_ctl  4565536  3,373      0  52,654 52.5  0.170 1.393  0.662  0.135      
 sdf_fiv_ctl  4565536    895      0  16,484 66.7  0.386 1.473  0.741  0.161        0   0 met
 mdt_reg      cac5787  8,180      1 224,150 42.8  0.200 1.459  0.628  0.121        0   0 met
 sdf_ffw_bf6  955dc2c 13,968      0 272,924 50.9  0.335 4.479  0.653  0.125        0   0 met
-sdf_fiv_bf10 6a198d8  5,530      2 312,639 37.8  0.631 4.625  0.154 -0.051        0   0 missed
+sdf_fiv_bf10 cc60fb4  6,165      2 323,044 39.1  0.307 4.410  0.617  0.119        0   0 met
 mdt_wr       6a198d8 16,061      4 692,105 41.6 -0.144 4.283 -0.339 -0.180        0   0 missed
 sdf_ffw_bf9  955dc2c  5,203      2 190,327 41.5  0.706 4.579  0.922  0.250        0   0 met
 sdf_ffw_bf10 955dc2c  5,463      2 257,881 39.8  0.315 4.411  0.929  0.261        0   0 met
 sdf_ffw_tw4  955dc2c 14,901      0 178,092 38.2  0.905 1.686  0.716  0.139        0   0 met
+sdf_fiv_bf6  cc60fb4 16,086      0 314,662 50.7  0.220 4.448  0.792  0.172        0   0 met
+sdf_fiv_tw4  cc60fb4 16,705      0 198,278 37.8  0.376 1.473  0.614  0.115        0   0 met
+sdf_ffw_tw3  cc60fb4 15,920      0 205,838 40.6  1.379 4.887  0.671  0.115        0   0 met
 ============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
@@ -529,6 +537,18 @@ the test runs. The forward twiddle slot ``sdf_ffw_tw4`` met every target
 in its first run (commit 955dc2c), which took 256 minutes with two
 threads on the same machine, and detailed routing started from 7,555
 violations.
+
+The first runs of the inverse flop feedback stage ``sdf_fiv_bf6``, the
+twiddle slots ``sdf_ffw_tw3`` and ``sdf_fiv_tw4`` and the second run of
+``sdf_fiv_bf10`` (commit cc60fb4) met every target. They took 130, 186,
+181 and 89 minutes with two threads on a machine shared with six other
+layout runs and the test runs. Detailed routing started from 4,682, 7,960,
+9,453 and 3,262 violations and cleared them. The repair inserted 3,434,
+1,502, 962 and 1,179 hold buffers after the clock tree. In its second run
+``sdf_fiv_bf10`` took the 0.4 ns hold margin of section 4, which the first
+run lacked, and its hold slack at the fast corner rose from -0.051 to
+0.119 ns. The worst setup path of ``sdf_fiv_bf6`` has 0.220 ns at the slow
+corner, after 0.02 ns at global routing (``5_global_route.rpt``).
 
 The control blocks took 13 minutes (``sdf_fiv_ctl``) and 33 minutes
 (``sdf_ffw_ctl``) with two threads. Of their cells, 208 and 173 are hold
