@@ -448,11 +448,10 @@ an output port.
 
 The plan engine, the two control blocks, both flop feedback stages
 (``sdf_ffw_bf6``, ``sdf_fiv_bf6``), the RAM stages ``sdf_ffw_bf9``,
-``sdf_ffw_bf10`` and ``sdf_fiv_bf10`` and the twiddle slots
-``sdf_ffw_tw3``, ``sdf_ffw_tw4`` and ``sdf_fiv_tw4`` meet every target
-(section 6). ``sdf_fiv_bf10`` met in its second run, after a first run
-that missed hold at the fast corner by 0.051 ns. The inverse twiddle slot
-``sdf_fiv_tw3`` has no finished run yet.
+``sdf_ffw_bf10`` and ``sdf_fiv_bf10`` and the four twiddle slots meet
+every target (section 6), so every block of the transforms has met.
+``sdf_fiv_bf10`` met in its second run, after a first run that missed hold
+at the fast corner by 0.051 ns.
 
 6 Results
 =========
@@ -494,6 +493,7 @@ sdf_ffw_tw4  955dc2c 14,901      0 178,092 38.2  0.905 1.686  0.716  0.139      
 sdf_fiv_bf6  cc60fb4 16,086      0 314,662 50.7  0.220 4.448  0.792  0.172        0   0 met
 sdf_fiv_tw4  cc60fb4 16,705      0 198,278 37.8  0.376 1.473  0.614  0.115        0   0 met
 sdf_ffw_tw3  cc60fb4 15,920      0 205,838 40.6  1.379 4.887  0.671  0.115        0   0 met
+sdf_fiv_tw3  cc60fb4 17,880      0 230,102 40.5  0.345 4.464  0.691  0.141        0   0 met
 ============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
@@ -539,12 +539,13 @@ threads on the same machine, and detailed routing started from 7,555
 violations.
 
 The first runs of the inverse flop feedback stage ``sdf_fiv_bf6``, the
-twiddle slots ``sdf_ffw_tw3`` and ``sdf_fiv_tw4`` and the second run of
-``sdf_fiv_bf10`` (commit cc60fb4) met every target. They took 130, 186,
-181 and 89 minutes with two threads on a machine shared with six other
-layout runs and the test runs. Detailed routing started from 4,682, 7,960,
-9,453 and 3,262 violations and cleared them. The repair inserted 3,434,
-1,502, 962 and 1,179 hold buffers after the clock tree. In its second run
+twiddle slots ``sdf_ffw_tw3``, ``sdf_fiv_tw3`` and ``sdf_fiv_tw4`` and the
+second run of ``sdf_fiv_bf10`` (commit cc60fb4) met every target. They
+took 130, 186, 240, 181 and 89 minutes with two threads on a machine
+shared with six other layout runs and the test runs. Detailed routing
+started from 4,682, 7,960, 8,805, 9,453 and 3,262 violations and cleared
+them. The repair inserted 3,434, 1,502, 1,675, 962 and 1,179 hold buffers
+after the clock tree. In its second run
 ``sdf_fiv_bf10`` took the 0.4 ns hold margin of section 4, which the first
 run lacked, and its hold slack at the fast corner rose from -0.051 to
 0.119 ns. The worst setup path of ``sdf_fiv_bf6`` has 0.220 ns at the slow
