@@ -1521,6 +1521,47 @@ still take STAT_SHOT_TMO across the limit.
 
 No check of these cases was shown to fail on a scratch copy of the bench.
 
+tpl_one_channel_a and tpl_one_channel_b were added after the cases above.
+Their first form, with a spread of 2 LSB on the stronger echo and a range
+tolerance of 2 bins (commit 0727550, on the RTL of commit dca234d, whose
+scheduler did not flush a template job on a lane with no channel), failed
+with seed 1 (``make run-top.<case>``) on a record of channel 1, which lane 1
+processes, in the first CODED frame with four channels. The following
+table gives the failure that each case printed.
+
+================== ===== ===================================================
+Case               Frame Record of channel 1 against the model
+================== ===== ===================================================
+tpl_one_channel_a  2     SNR field 2,384 and amplitude 6,986, where the
+                         model gives 2,549 and 7,469, and a range 1/256 bin
+                         apart
+tpl_one_channel_b  1     a NONE record with ASAT beyond the records that
+                         the model gives
+================== ===== ===================================================
+
+With the flush (commit a3af0fa, which merges the scheduler change of commit
+4190626) the same form compared every record of both cases bit-exactly
+with seeds 1 and 2. tpl_one_channel_a passed, and tpl_one_channel_b failed
+on the range check alone, with the main return of channel 0 of frame 1 at
+61.16 bins and that of channel 3 at 97.88 bins for echoes at 64 and 100.
+The stronger echo has no spread since then. The following table gives the
+results of the present form with seeds 1 and 2 (``make run-top.<case>
+SEEDS="1 2"``, two cases at a time) on commit 25bc109, on the RTL with the
+flush. Both seeds gave the same figures. Wall is the simulator's wall time
+of seed 1 on a machine shared with layout runs, and CPU its CPU time. The
+present form was not run on the RTL without the flush.
+
+================== ======== ====== ====== ===========================================
+Case               Result   Wall   CPU    Note
+================== ======== ====== ====== ===========================================
+tpl_one_channel_a  pass     361 s  31 s   36 records bit-exact, one template job,
+                                          channels 1 and 3 of frame 2 at 75.96 and
+                                          99.99 bins (echoes at 76 and 100)
+tpl_one_channel_b  pass     364 s  31 s   36 records bit-exact, one template job,
+                                          channels 1 and 3 of frame 1 at 75.98 and
+                                          99.99 bins (echoes at 76 and 100)
+================== ======== ====== ====== ===========================================
+
 6.2 Random initial state
 ------------------------
 
