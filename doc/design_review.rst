@@ -259,8 +259,8 @@ CR-24 The inputs of ``mdt_wr`` from flip-flops of   layout       A flop-input cl
       maximum of a block port, which stacked hold                margin for units with SRAM data inputs      ``mdt_wr`` has not finished (known issue K6)
       buffers on setup paths
 CR-25 A CODED frame with one enabled channel fed    data         The feeder of an empty lane flushes the     ``sch.tpl_one_channel``, ``a_tpl_followed`` of
-      its template job to both lanes, and the empty              template job fed to it, and the lane        ``mdt_sch_chk``, top-level cases of one-channel
-      lane had no flush behind it, so lane 1 stored              amount of such a frame is that flush        template frames (Verification Plan, section 6)
+      its template job to both lanes, and the empty              template job fed to it, and the lane        ``mdt_sch_chk``, ``top.tpl_one_channel_a`` and
+      lane had no flush behind it, so lane 1 stored              amount of such a frame is that flush        ``top.tpl_one_channel_b`` (fail before the fix)
       a template spectrum formed with the next
       job's settings
 ===== ============================================= ============ =========================================== ==============================================================
