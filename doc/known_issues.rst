@@ -26,47 +26,35 @@ K3    The latency target is measured from the last accepted timestamp, so
 K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       time, because the full design (837,016 cells, 20.64 mm2 with the SRAM
       macros, commit cac5787) is far above what the flow routes in a few
-      hours. ``mdt_seq``, ``mdt_sch``, ``mdt_pil``, the plan engine block of
-      the transforms (``sdf_plan``), its two control blocks
-      (``sdf_ffw_ctl``, ``sdf_fiv_ctl``), the flop feedback stage
-      ``sdf_ffw_bf6``, the forward RAM stages ``sdf_ffw_bf9`` and
-      ``sdf_ffw_bf10`` and the forward twiddle slot ``sdf_ffw_tw4`` meet
-      every layout target, and so does ``mdt_reg`` on the release RTL
-      (Layout document, section 6). The RTL of ``mdt_sch`` (template data
-      one cycle later, feeder index) and of ``mdt_pil`` (job slot table) has
-      changed since their runs. ``mdt_wr`` missed in its first two runs,
-      which stopped in global routing on the tie nets in front of its four
-      macros' pin edges. With the macro pins driven by pin-group registers
-      its third run (commit 9207286) passed global routing without overflow
-      and detailed routing without a violation, but was ended before its
-      final report. Its fourth run (commit 6a198d8) routed every net without
+      hours. ``mdt_seq``, ``mdt_reg`` and all twelve blocks of the
+      transforms (plan engine, two control blocks, four feedback stages and
+      four twiddle slots) meet every layout target, and the RTL of these
+      units has not changed since their runs (Layout document, section 6).
+      ``mdt_sch`` and ``mdt_pil`` met on earlier RTL, and the RTL of
+      ``mdt_sch`` (template
+      data one cycle later, feeder index, the flush of a template job on a
+      lane with no channel in commit 4190626) and of ``mdt_pil`` (job slot
+      table) has changed since their runs. ``mdt_wr`` is listed after two
+      missed runs: its fourth run (commit 6a198d8) routed every net without
       a DRC violation but misses setup by 0.144 ns at the slow corner and
-      hold by 0.339 ns (slow) and 0.180 ns (fast), through hold buffers that
-      the 0 ns input minimum puts on its input paths and at a data input of
-      a record macro, so ``mdt_wr`` is listed with these figures.
-      ``mdt_reg`` missed in its first two runs (-0.143 ns on the template
-      read data, then -0.432 ns on the path from the busy inputs to
-      ``pslverr``) and meets every target in its fourth run (commit
-      cac5787). The RAM feedback stage of the inverse transform
-      (``sdf_fiv_bf10``) misses hold at the fast corner by 0.051 ns in its
-      first run, at a data input of its feedback macro, and meets every
-      other target. The runs of ``mdt_tdc`` and ``mdt_fir`` (commit 6a198d8)
-      and of ``mdt_pk``, ``mdt_sch`` and ``mdt_xsp`` (commit f921feb), whose
-      RTL of these units is the release RTL, were taken up again in detailed
-      routing. The runs of ``mdt_hst``, of the remaining transform blocks
-      (``sdf_fiv_bf6`` and three twiddle slots), the second run of
-      ``sdf_fiv_bf10``, the fifth of ``mdt_wr`` (with the flop-input class
-      of its inputs and a 0.6 ns hold margin) and a run of ``mdt_pil`` on
-      the release RTL were started on commit 955dc2c. None of these had
-      finished when these figures were written, so those units have no
-      figures from them. The peak unit has no size-dependent logic. The
-      wires between the transform blocks are in no run. The block runs time
-      every port against the unit budgets of 5 ns and 0 ns, which is
-      pessimistic for the flop-to-flop paths that cross the blocks inside a
-      transform. The flop-input class of ``mdt_reg`` and ``mdt_wr`` (3.2 ns
-      maximum, 0.3 ns minimum) rests on a clock tree of ``mdt_top`` that
-      keeps the skew between unit clock ports within 0.13 ns (Layout
-      document, section 3), and that tree is not built.
+      hold by 0.339 ns (slow) and 0.180 ns (fast), through hold buffers
+      that the 0 ns input minimum put on its input paths and at a data
+      input of a record macro. Its fifth run, with the flop-input class of
+      its inputs and a 0.6 ns hold margin, reached detailed routing with
+      0.02 ns of setup slack after global routing and was lost with a
+      restart of the machine. ``mdt_tdc``, ``mdt_fir``, ``mdt_pk``,
+      ``mdt_xsp`` and ``mdt_hst`` have no finished run. Their runs of
+      earlier sessions were ended in detailed routing or lost with the
+      machine, and the runs of ``mdt_fir``, ``mdt_pk`` and a new run of
+      ``mdt_pil`` (commit cc60fb4) were stopped before detailed routing to
+      give the check run the machine. The peak unit has no size-dependent
+      logic. The wires between the transform blocks are in no run. The
+      block runs time every port against the unit budgets of 5 ns and 0 ns,
+      which is pessimistic for the flop-to-flop paths that cross the blocks
+      inside a transform. The flop-input class of ``mdt_reg`` and
+      ``mdt_wr`` (3.2 ns maximum, 0.3 ns minimum) rests on a clock tree of
+      ``mdt_top`` that keeps the skew between unit clock ports within 0.13
+      ns (Layout document, section 3), and that tree is not built.
 K8    CODED ranges at the top level miss the 99 % target with templates of
       equal chip heights. With seed 1 (``make run-top.<case>``, also run by
       ``make test-top``) the float detections at SNR 10 or more within 1/16
