@@ -154,6 +154,12 @@ K12   A STOP one edge before a frame preparation does not stop it
       its 4 shots. A STOP ending on edge 1,025 stops it. A block that
       applies STOP one edge after its access phase shows the same at the
       ports, and then the STOP meets the preparation inside it.
+K13   The final synthesis has not been run on the RTL of commit 4190626,
+      which changes the scheduler (the flush of a template job on a lane
+      with no channel, Design Review, CR-25). The figures of ``make
+      synth``, ``make synth-report``, ``make sta`` and ``make gls`` are
+      those of commit cac5787, whose RTL differs in ``mdt_sch_feed`` and
+      ``mdt_sch`` only (Synthesis and Timing, Gate-Level Simulation).
 ===== ======================================================================
 
 2 Limitations
