@@ -2377,7 +2377,7 @@ tdc        11    ``mdt_tdc`` (Acquisition Units, section 6)
 seq        11    ``mdt_seq`` (Acquisition Units, section 6)
 hst        10    ``mdt_hst`` (Histogram Unit, section 6)
 hst512     10    as ``hst`` at 512 bins, with sizes up to 512
-sch        13    ``mdt_sch`` (Scheduler Unit, section 9)
+sch        14    ``mdt_sch`` (Scheduler Unit, section 9)
 pil        14    ``mdt_pil`` (Lane Front, section 3)
 fir        9     ``mdt_fir`` (Lane Front, section 3)
 sdf        15    ``mdt_ffw``, ``mdt_xsp``, ``mdt_fiv`` (Transforms
@@ -2398,7 +2398,7 @@ lmodel     10    lane model (Lane Model Notes, section 2)
 lvm        6     ``mdt_lane`` against the lane model (Lane Model
                  Notes, section 3)
 dvself     11    models without the design (section 5)
-top        68    ``mdt_top`` (section 6)
+top        78    ``mdt_top`` (section 6)
 ========== ===== ==================================================
 
 The following table gives the usual commands.
