@@ -42,8 +42,12 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       input of a record macro. Its fifth run, with the flop-input class of
       its inputs and a 0.6 ns hold margin, reached detailed routing with
       0.02 ns of setup slack after global routing and was lost with a
-      restart of the machine. ``mdt_tdc``, ``mdt_fir``, ``mdt_pk``,
-      ``mdt_xsp`` and ``mdt_hst`` have no finished run. Their runs of
+      restart of the machine. The first run of ``mdt_xsp`` (commit cc60fb4)
+      routed every net without a DRC violation and misses hold at the fast
+      corner by 0.003 ns at a data input of its template spectrum macro,
+      and its next run takes the 0.4 ns hold margin of the other units with
+      SRAM data inputs. ``mdt_tdc``, ``mdt_fir``, ``mdt_pk`` and
+      ``mdt_hst`` have no finished run. Their runs of
       earlier sessions were ended in detailed routing or lost with the
       machine, and the runs of ``mdt_fir``, ``mdt_pk`` and a new run of
       ``mdt_pil`` (commit cc60fb4) were stopped before detailed routing to

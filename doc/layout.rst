@@ -162,10 +162,10 @@ Setting                   Value
                           elsewhere
 ``FILL_CELLS``            ``sg13g2_fill_1``, ``sg13g2_fill_2``
 ``SETUP_SLACK_MARGIN``    0.1 ns
-``HOLD_SLACK_MARGIN``     0.6 ns in ``mdt_wr``, 0.4 ns in ``mdt_hst`` and
-                          the RAM stage blocks ``sdf_ffw_bf9``,
-                          ``sdf_ffw_bf10`` and ``sdf_fiv_bf10``, 0.2 ns
-                          elsewhere
+``HOLD_SLACK_MARGIN``     0.6 ns in ``mdt_wr``, 0.4 ns in ``mdt_hst``,
+                          ``mdt_xsp`` and the RAM stage blocks
+                          ``sdf_ffw_bf9``, ``sdf_ffw_bf10`` and
+                          ``sdf_fiv_bf10``, 0.2 ns elsewhere
 ``TNS_END_PERCENT``       100
 ``PDN_TCL``               ``syn/pnr/pdn.tcl``
 ``PRE_CTS_TCL``,          ``syn/pnr/repair.tcl``, up to 50 % repair buffers
@@ -494,6 +494,7 @@ sdf_fiv_bf6  cc60fb4 16,086      0 314,662 50.7  0.220 4.448  0.792  0.172      
 sdf_fiv_tw4  cc60fb4 16,705      0 198,278 37.8  0.376 1.473  0.614  0.115        0   0 met
 sdf_ffw_tw3  cc60fb4 15,920      0 205,838 40.6  1.379 4.887  0.671  0.115        0   0 met
 sdf_fiv_tw3  cc60fb4 17,880      0 230,102 40.5  0.345 4.464  0.691  0.141        0   0 met
+mdt_xsp      cc60fb4 16,423      2 526,915 37.0  0.398 4.505  0.221 -0.003        0   0 missed
 ============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
@@ -550,6 +551,14 @@ after the clock tree. In its second run
 run lacked, and its hold slack at the fast corner rose from -0.051 to
 0.119 ns. The worst setup path of ``sdf_fiv_bf6`` has 0.220 ns at the slow
 corner, after 0.02 ns at global routing (``5_global_route.rpt``).
+
+The first run of ``mdt_xsp`` (commit cc60fb4, 264 minutes) routed every
+net without a DRC violation and misses hold at the fast corner by 0.003
+ns, at a data input of its 1024x64 template spectrum macro, which needs
+0.37 ns of hold at that corner. Like the first run of ``sdf_fiv_bf10`` it
+ran with the 0.2 ns hold margin, and the next run takes 0.4 ns (section
+4). Detailed routing started from 8,172 violations, and the repair
+inserted 1,163 hold buffers after the clock tree.
 
 The control blocks took 13 minutes (``sdf_fiv_ctl``) and 33 minutes
 (``sdf_ffw_ctl``) with two threads. Of their cells, 208 and 173 are hold

@@ -65,6 +65,7 @@ MDT_PNR_HOLD_MARGIN_mdt_hst       = 0.4
 MDT_PNR_HOLD_MARGIN_sdf_ffw_bf9   = 0.4
 MDT_PNR_HOLD_MARGIN_sdf_ffw_bf10  = 0.4
 MDT_PNR_HOLD_MARGIN_sdf_fiv_bf10  = 0.4
+MDT_PNR_HOLD_MARGIN_mdt_xsp       = 0.4
 ifneq ($(MDT_PNR_HOLD_MARGIN_$(MDT_UNIT)),)
 export HOLD_SLACK_MARGIN = $(MDT_PNR_HOLD_MARGIN_$(MDT_UNIT))
 endif
