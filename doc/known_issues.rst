@@ -164,6 +164,15 @@ K13   The final synthesis has not been run on the RTL of commit 4190626,
       synth``, ``make synth-report``, ``make sta`` and ``make gls`` are
       those of commit cac5787, whose RTL differs in ``mdt_sch_feed`` and
       ``mdt_sch`` only (Synthesis and Timing, Gate-Level Simulation).
+K14   No check run has passed on the final commit of this release
+      candidate. ``.ci/run`` on a fresh clone of commit 25bc109 ended with
+      315 passed, 4 failed, in 59 minutes: the mutant rows M07, M08 and
+      M09 and ``make coverage-report``, whose line references had not
+      followed the scheduler change of commit 4190626. Commits 7b8513a and
+      ecb2bdf move them, ``make coverage-report`` on that run's coverage
+      files then passed (1,857 of 1,866 lines, 1,228 of 1,230 branches),
+      and ``scripts/mutants.sh run`` with the scheduler alone killed the
+      three rows, but the whole check run has not been repeated.
 ===== ======================================================================
 
 2 Limitations
