@@ -49,9 +49,11 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       SRAM data inputs. ``mdt_tdc``, ``mdt_fir``, ``mdt_pk`` and
       ``mdt_hst`` have no finished run. Their runs of
       earlier sessions were ended in detailed routing or lost with the
-      machine, and the runs of ``mdt_fir``, ``mdt_pk`` and a new run of
-      ``mdt_pil`` (commit cc60fb4) were stopped before detailed routing to
-      give the check run the machine. The peak unit has no size-dependent
+      machine. The runs of ``mdt_fir``, ``mdt_pk`` and ``mdt_pil`` (commit
+      cc60fb4) were stopped before detailed routing and that of
+      ``mdt_tdc`` in detailed routing, to give the check run the machine,
+      and a run of ``mdt_sch`` on its present RTL (commit a02e0c9) was in
+      detailed routing when these figures were written. The peak unit has no size-dependent
       logic. The wires between the transform blocks are in no run. The
       block runs time every port against the unit budgets of 5 ns and 0 ns,
       which is pessimistic for the flop-to-flop paths that cross the blocks
