@@ -697,8 +697,14 @@ Bit   Name         Raised when
 12 Concurrent Requests
 ======================
 
-The following table gives the outcome wherever two requests meet on one
-register or resource in the same cycle.
+The following tables give the outcome wherever two requests meet on one
+register or resource. Each outcome is stated against the edges at the ports
+at which the two requests are seen.
+
+12.1 Registers and statistics
+-----------------------------
+
+The following table gives the requests that meet on a register.
 
 ======================================= =====================================
 Requests                                Outcome
@@ -713,6 +719,16 @@ LOAD_TPL and a running template job     PSLVERR, nothing changes; the job
                                         reads the old committed buffer
 LOAD_TPL before a job starts            the job reads the new committed
                                         buffer and the spectrum is stale again
+======================================= =====================================
+
+12.2 Frames and records
+-----------------------
+
+The following table gives the requests that meet on a frame or a record.
+
+======================================= =====================================
+Requests                                Outcome
+======================================= =====================================
 RUN or STOP and a frame preparation     a preparation in the cycle of a STOP
                                         still happens; the order is otherwise
                                         free
