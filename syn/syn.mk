@@ -106,3 +106,17 @@ $(addprefix mul-study-,$(MUL_VARIANTS)): mul-study-%:
 	    { tail -20 $(MUL_DIR)/$*/sta/$$corner.log; echo "MUL FAIL $* sta $$corner"; exit 1; }; \
 	done
 	@echo "MUL $* done"
+
+# ----------------------------------------------------------------------------
+# Rename proof (outside CI)
+# ----------------------------------------------------------------------------
+# Each module of MODULES is proved equivalent to its text at commit BASE,
+# with its submodules as blackboxes, at every parameter set of its
+# instances in mdt_top and in the layout runs of pnr.mk and config.mk.
+.PHONY: equiv-names
+
+equiv-names:
+	@test -n "$(BASE)" || { echo "EQUIV FAIL BASE=<commit> not given"; exit 1; }
+	@test -n "$(MODULES)" || { echo "EQUIV FAIL MODULES=\"...\" not given"; exit 1; }
+	@python3 syn/equiv_names.py --base $(BASE) --work $(BUILD)/equiv_names \
+	  --units "$(PNR_UNITS)" $(MODULES)
