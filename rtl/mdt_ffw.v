@@ -51,21 +51,21 @@ module mdt_ffw (
   // --------------------------------------------------------------------------
   // Input register, plan table and template peak
   // --------------------------------------------------------------------------
-  wire start;
-  wire [TAG_W-1:0] cur_tag;
-  wire snap_coded;
-  wire snap_auto;
-  wire [MDT_SIZE_W-1:0] snap_size;
-  wire [NW-1:0] snap_fwd_cfg;
-  wire [NW-1:0] snap_inv_cfg;
-  wire [MDT_XSHIFT_W-1:0] snap_xshift_cfg;
-  wire fin_start;
-  wire [PEAK_W-1:0] peak;
-  wire [TAGS*NW-1:0] plan_masks;
-  wire in_valid;
-  wire [DW-1:0] in_re;
-  wire [CSW-1:0] in_sb;
-  wire [CSW-1:0] out_sb;
+  wire ffw_start;
+  wire [TAG_W-1:0] ffw_cur_tag;
+  wire ffw_snap_coded;
+  wire ffw_snap_auto;
+  wire [MDT_SIZE_W-1:0] ffw_snap_size;
+  wire [NW-1:0] ffw_snap_fwd_cfg;
+  wire [NW-1:0] ffw_snap_inv_cfg;
+  wire [MDT_XSHIFT_W-1:0] ffw_snap_xshift_cfg;
+  wire ffw_fin_start;
+  wire [PEAK_W-1:0] ffw_peak;
+  wire [TAGS*NW-1:0] ffw_plan_masks;
+  wire ffw_in_valid;
+  wire [DW-1:0] ffw_in_re;
+  wire [CSW-1:0] ffw_in_sb;
+  wire [CSW-1:0] ffw_out_sb;
 
   wire plan_fwd_wr, plan_fwd_late;
   wire plan_rest_wr, plan_shift_wr, plan_inv_wr;
@@ -100,21 +100,21 @@ module mdt_ffw (
       .core_out_valid (ffw_valid),
       .core_out_re    (ffw_re),
       .core_out_im    (ffw_im),
-      .core_out_sb    (out_sb),
-      .ctl_start      (start),
-      .ctl_tag        (cur_tag),
-      .ctl_coded      (snap_coded),
-      .ctl_auto       (snap_auto),
-      .ctl_size       (snap_size),
-      .ctl_fwd_cfg    (snap_fwd_cfg),
-      .ctl_inv_cfg    (snap_inv_cfg),
-      .ctl_xshift_cfg (snap_xshift_cfg),
-      .ctl_fin_start  (fin_start),
-      .ctl_fin_peak   (peak),
-      .ctl_plan_mask  (plan_masks),
-      .ctl_in_valid   (in_valid),
-      .ctl_in_re      (in_re),
-      .ctl_in_sb      (in_sb),
+      .core_out_sb    (ffw_out_sb),
+      .ctl_start      (ffw_start),
+      .ctl_tag        (ffw_cur_tag),
+      .ctl_coded      (ffw_snap_coded),
+      .ctl_auto       (ffw_snap_auto),
+      .ctl_size       (ffw_snap_size),
+      .ctl_fwd_cfg    (ffw_snap_fwd_cfg),
+      .ctl_inv_cfg    (ffw_snap_inv_cfg),
+      .ctl_xshift_cfg (ffw_snap_xshift_cfg),
+      .ctl_fin_start  (ffw_fin_start),
+      .ctl_fin_peak   (ffw_peak),
+      .ctl_plan_mask  (ffw_plan_masks),
+      .ctl_in_valid   (ffw_in_valid),
+      .ctl_in_re      (ffw_in_re),
+      .ctl_in_sb      (ffw_in_sb),
       .ctl_plan       (ffw_plan)
   );
 
@@ -126,19 +126,19 @@ module mdt_ffw (
   ) u_plan (
       .clk            (clk),
       .rst_n          (rst_n),
-      .plan_start     (start),
-      .plan_tag       (cur_tag),
+      .plan_start     (ffw_start),
+      .plan_tag       (ffw_cur_tag),
       .plan_job       (fir_sb[MDT_SB_JOB_LSB+:2]),
-      .plan_coded     (snap_coded),
-      .plan_auto      (snap_auto),
-      .plan_size      (snap_size),
+      .plan_coded     (ffw_snap_coded),
+      .plan_auto      (ffw_snap_auto),
+      .plan_size      (ffw_snap_size),
       .plan_scale     (fir_scale),
-      .plan_fwd_cfg   (snap_fwd_cfg),
-      .plan_inv_cfg   (snap_inv_cfg),
-      .plan_xshift_cfg(snap_xshift_cfg),
-      .plan_fin_start (fin_start),
-      .plan_fin_tag   (out_sb[CSW-1:SW]),
-      .plan_fin_peak  (peak),
+      .plan_fwd_cfg   (ffw_snap_fwd_cfg),
+      .plan_inv_cfg   (ffw_snap_inv_cfg),
+      .plan_xshift_cfg(ffw_snap_xshift_cfg),
+      .plan_fin_start (ffw_fin_start),
+      .plan_fin_tag   (ffw_out_sb[CSW-1:SW]),
+      .plan_fin_peak  (ffw_peak),
       .plan_fwd_wr    (plan_fwd_wr),
       .plan_fwd_tag   (plan_fwd_tag),
       .plan_fwd_mask  (plan_fwd_mask),
@@ -169,17 +169,17 @@ module mdt_ffw (
       .clk           (clk),
       .rst_n         (rst_n),
       .sch_snap      (sch_snap),
-      .core_plan_mask(plan_masks),
-      .core_in_valid (in_valid),
-      .core_in_re    (in_re),
+      .core_plan_mask(ffw_plan_masks),
+      .core_in_valid (ffw_in_valid),
+      .core_in_re    (ffw_in_re),
       .core_in_im    ({DW{1'b0}}),
-      .core_in_sb    (in_sb),
+      .core_in_sb    (ffw_in_sb),
       .core_out_valid(ffw_valid),
       .core_out_re   (ffw_re),
       .core_out_im   (ffw_im),
-      .core_out_sb   (out_sb)
+      .core_out_sb   (ffw_out_sb)
   );
 
-  assign ffw_sb = out_sb[SW-1:0];
+  assign ffw_sb = ffw_out_sb[SW-1:0];
 
 endmodule
