@@ -21,24 +21,24 @@ module mdt_sdf_dly (
   output wire dly_out_valid;
   output wire [WIDTH-1:0] dly_out_word;
 
-  reg [LATENCY-1:0] valid_q;
-  reg [WIDTH-1:0] word_q[0:LATENCY-1];
+  reg [LATENCY-1:0] dly_valid_q;
+  reg [WIDTH-1:0] dly_word_q[0:LATENCY-1];
   integer i;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_q <= {LATENCY{1'b0}};
+    if (!rst_n) dly_valid_q <= {LATENCY{1'b0}};
     else begin
-      valid_q[0] <= dly_in_valid;
-      for (i = 1; i < LATENCY; i = i + 1) valid_q[i] <= valid_q[i-1];
+      dly_valid_q[0] <= dly_in_valid;
+      for (i = 1; i < LATENCY; i = i + 1) dly_valid_q[i] <= dly_valid_q[i-1];
     end
   end
 
   always @(posedge clk) begin
-    word_q[0] <= dly_in_word;
-    for (i = 1; i < LATENCY; i = i + 1) word_q[i] <= word_q[i-1];
+    dly_word_q[0] <= dly_in_word;
+    for (i = 1; i < LATENCY; i = i + 1) dly_word_q[i] <= dly_word_q[i-1];
   end
 
-  assign dly_out_valid = valid_q[LATENCY-1];
-  assign dly_out_word  = word_q[LATENCY-1];
+  assign dly_out_valid = dly_valid_q[LATENCY-1];
+  assign dly_out_word  = dly_word_q[LATENCY-1];
 
 endmodule
