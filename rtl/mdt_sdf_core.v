@@ -47,29 +47,29 @@ module mdt_sdf_core (
   // --------------------------------------------------------------------------
   // Stage inputs and outputs
   // --------------------------------------------------------------------------
-  wire             st_in_valid [0:STAGES-1];
-  wire [   DW-1:0] st_in_re    [0:STAGES-1];
-  wire [   DW-1:0] st_in_im    [0:STAGES-1];
-  wire [   SW-1:0] st_in_sb    [0:STAGES-1];
-  wire             st_out_valid[0:STAGES-1];
-  wire [   DW-1:0] st_out_re   [0:STAGES-1];
-  wire [   DW-1:0] st_out_im   [0:STAGES-1];
-  wire [   SW-1:0] st_out_sb   [0:STAGES-1];
-  wire [CFG_W-1:0] st_out_cfg  [0:STAGES-1];
+  wire             core_st_in_valid [0:STAGES-1];
+  wire [   DW-1:0] core_st_in_re    [0:STAGES-1];
+  wire [   DW-1:0] core_st_in_im    [0:STAGES-1];
+  wire [   SW-1:0] core_st_in_sb    [0:STAGES-1];
+  wire             core_st_out_valid[0:STAGES-1];
+  wire [   DW-1:0] core_st_out_re   [0:STAGES-1];
+  wire [   DW-1:0] core_st_out_im   [0:STAGES-1];
+  wire [   SW-1:0] core_st_out_sb   [0:STAGES-1];
+  wire [CFG_W-1:0] core_st_out_cfg  [0:STAGES-1];
 
-  assign st_in_valid[FIRST_STAGE] = core_in_valid;
-  assign st_in_re[FIRST_STAGE] = core_in_re;
-  assign st_in_im[FIRST_STAGE] = core_in_im;
-  assign st_in_sb[FIRST_STAGE] = core_in_sb;
+  assign core_st_in_valid[FIRST_STAGE] = core_in_valid;
+  assign core_st_in_re[FIRST_STAGE] = core_in_re;
+  assign core_st_in_im[FIRST_STAGE] = core_in_im;
+  assign core_st_in_sb[FIRST_STAGE] = core_in_sb;
 
   genvar k, j, t;
   generate
     for (k = 0; k < STAGES; k = k + 1) begin : g_stage
 
       // bit k of every plan entry
-      wire [TAGS-1:0] scale_tab;
+      wire [TAGS-1:0] core_scale_tab;
       for (t = 0; t < TAGS; t = t + 1) begin : g_tag
-        assign scale_tab[t] = core_plan_mask[t*STAGES+k];
+        assign core_scale_tab[t] = core_plan_mask[t*STAGES+k];
       end
 
       mdt_sdf_bf #(
@@ -83,16 +83,16 @@ module mdt_sdf_core (
           .clk         (clk),
           .rst_n       (rst_n),
           .sch_snap    (sch_snap),
-          .bf_scale_tab(scale_tab),
-          .bf_in_valid (st_in_valid[k]),
-          .bf_in_re    (st_in_re[k]),
-          .bf_in_im    (st_in_im[k]),
-          .bf_in_sb    (st_in_sb[k]),
-          .bf_out_valid(st_out_valid[k]),
-          .bf_out_re   (st_out_re[k]),
-          .bf_out_im   (st_out_im[k]),
-          .bf_out_sb   (st_out_sb[k]),
-          .bf_out_cfg  (st_out_cfg[k])
+          .bf_scale_tab(core_scale_tab),
+          .bf_in_valid (core_st_in_valid[k]),
+          .bf_in_re    (core_st_in_re[k]),
+          .bf_in_im    (core_st_in_im[k]),
+          .bf_in_sb    (core_st_in_sb[k]),
+          .bf_out_valid(core_st_out_valid[k]),
+          .bf_out_re   (core_st_out_re[k]),
+          .bf_out_im   (core_st_out_im[k]),
+          .bf_out_sb   (core_st_out_sb[k]),
+          .bf_out_cfg  (core_st_out_cfg[k])
       );
     end
 
@@ -111,24 +111,24 @@ module mdt_sdf_core (
       ) u_tw (
           .clk            (clk),
           .rst_n          (rst_n),
-          .tw_up_in_valid (st_out_valid[UP_FROM]),
-          .tw_up_in_re    (st_out_re[UP_FROM]),
-          .tw_up_in_im    (st_out_im[UP_FROM]),
-          .tw_up_in_sb    (st_out_sb[UP_FROM]),
-          .tw_up_in_cfg   (st_out_cfg[UP_FROM]),
-          .tw_up_out_valid(st_in_valid[2*j+1]),
-          .tw_up_out_re   (st_in_re[2*j+1]),
-          .tw_up_out_im   (st_in_im[2*j+1]),
-          .tw_up_out_sb   (st_in_sb[2*j+1]),
-          .tw_dn_in_valid (st_out_valid[2*j+1]),
-          .tw_dn_in_re    (st_out_re[2*j+1]),
-          .tw_dn_in_im    (st_out_im[2*j+1]),
-          .tw_dn_in_sb    (st_out_sb[2*j+1]),
-          .tw_dn_in_cfg   (st_out_cfg[2*j+1]),
-          .tw_dn_out_valid(st_in_valid[DN_TO]),
-          .tw_dn_out_re   (st_in_re[DN_TO]),
-          .tw_dn_out_im   (st_in_im[DN_TO]),
-          .tw_dn_out_sb   (st_in_sb[DN_TO])
+          .tw_up_in_valid (core_st_out_valid[UP_FROM]),
+          .tw_up_in_re    (core_st_out_re[UP_FROM]),
+          .tw_up_in_im    (core_st_out_im[UP_FROM]),
+          .tw_up_in_sb    (core_st_out_sb[UP_FROM]),
+          .tw_up_in_cfg   (core_st_out_cfg[UP_FROM]),
+          .tw_up_out_valid(core_st_in_valid[2*j+1]),
+          .tw_up_out_re   (core_st_in_re[2*j+1]),
+          .tw_up_out_im   (core_st_in_im[2*j+1]),
+          .tw_up_out_sb   (core_st_in_sb[2*j+1]),
+          .tw_dn_in_valid (core_st_out_valid[2*j+1]),
+          .tw_dn_in_re    (core_st_out_re[2*j+1]),
+          .tw_dn_in_im    (core_st_out_im[2*j+1]),
+          .tw_dn_in_sb    (core_st_out_sb[2*j+1]),
+          .tw_dn_in_cfg   (core_st_out_cfg[2*j+1]),
+          .tw_dn_out_valid(core_st_in_valid[DN_TO]),
+          .tw_dn_out_re   (core_st_in_re[DN_TO]),
+          .tw_dn_out_im   (core_st_in_im[DN_TO]),
+          .tw_dn_out_sb   (core_st_in_sb[DN_TO])
       );
     end
 
@@ -138,17 +138,17 @@ module mdt_sdf_core (
       localparam TOP_FROM = INVERSE ? STAGES - 2 : STAGES - 1;
       localparam TOP_TO = INVERSE ? STAGES - 1 : STAGES - 2;
 
-      assign st_in_valid[TOP_TO] = st_out_valid[TOP_FROM];
-      assign st_in_re[TOP_TO] = st_out_re[TOP_FROM];
-      assign st_in_im[TOP_TO] = st_out_im[TOP_FROM];
-      assign st_in_sb[TOP_TO] = st_out_sb[TOP_FROM];
-      wire [CFG_W-1:0] unused_top_cfg = st_out_cfg[TOP_FROM];
+      assign core_st_in_valid[TOP_TO] = core_st_out_valid[TOP_FROM];
+      assign core_st_in_re[TOP_TO] = core_st_out_re[TOP_FROM];
+      assign core_st_in_im[TOP_TO] = core_st_out_im[TOP_FROM];
+      assign core_st_in_sb[TOP_TO] = core_st_out_sb[TOP_FROM];
+      wire [CFG_W-1:0] core_unused_top_cfg = core_st_out_cfg[TOP_FROM];
     end
   endgenerate
 
-  assign core_out_valid = st_out_valid[LAST_STAGE];
-  assign core_out_re = st_out_re[LAST_STAGE];
-  assign core_out_im = st_out_im[LAST_STAGE];
-  assign core_out_sb = st_out_sb[LAST_STAGE];
+  assign core_out_valid = core_st_out_valid[LAST_STAGE];
+  assign core_out_re = core_st_out_re[LAST_STAGE];
+  assign core_out_im = core_st_out_im[LAST_STAGE];
+  assign core_out_sb = core_st_out_sb[LAST_STAGE];
 
 endmodule
