@@ -51,73 +51,73 @@ module mdt_fiv_ctl (
   // Job tag and plan table
   // --------------------------------------------------------------------------
   // the product shift of the plan word was used by mdt_xsp
-  wire [SHIFT_W-1:0] unused_shift = xsp_plan[PLAN_W-1:MDT_STAGES];
+  wire [SHIFT_W-1:0] ctl_unused_shift = xsp_plan[PLAN_W-1:MDT_STAGES];
   generate
     if (NW < MDT_STAGES) begin : g_plan_pad
-      wire [MDT_STAGES-NW-1:0] unused_pad = xsp_plan[MDT_STAGES-1:NW];
+      wire [MDT_STAGES-NW-1:0] ctl_unused_pad = xsp_plan[MDT_STAGES-1:NW];
     end
   endgenerate
 
-  wire start = xsp_valid & xsp_sb[MDT_SB_FIRST];
+  wire ctl_start = xsp_valid & xsp_sb[MDT_SB_FIRST];
 
-  reg [TAG_W-1:0] tag_q;
-  wire [TAG_W-1:0] cur_tag = start ? tag_q + 1'b1 : tag_q;
-  reg [NW-1:0] inv_tab[0:TAGS-1];
+  reg [TAG_W-1:0] ctl_tag_q;
+  wire [TAG_W-1:0] ctl_cur_tag = ctl_start ? ctl_tag_q + 1'b1 : ctl_tag_q;
+  reg [NW-1:0] ctl_inv_tab[0:TAGS-1];
   integer t;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q <= {TAG_W{1'b0}};
-      for (t = 0; t < TAGS; t = t + 1) inv_tab[t] <= {NW{1'b0}};
-    end else if (start) begin
-      tag_q <= cur_tag;
-      inv_tab[cur_tag] <= xsp_plan[NW-1:0];
+      ctl_tag_q <= {TAG_W{1'b0}};
+      for (t = 0; t < TAGS; t = t + 1) ctl_inv_tab[t] <= {NW{1'b0}};
+    end else if (ctl_start) begin
+      ctl_tag_q <= ctl_cur_tag;
+      ctl_inv_tab[ctl_cur_tag] <= xsp_plan[NW-1:0];
     end
   end
 
   genvar g;
   generate
     for (g = 0; g < TAGS; g = g + 1) begin : g_tab
-      assign ctl_plan_mask[g*NW+:NW] = inv_tab[g];
+      assign ctl_plan_mask[g*NW+:NW] = ctl_inv_tab[g];
     end
   endgenerate
 
-  assign ctl_tag = cur_tag;
+  assign ctl_tag = ctl_cur_tag;
 
   // --------------------------------------------------------------------------
   // Output: fraction bits rounded off, ties to even, saturated to 18 bits
   // --------------------------------------------------------------------------
   localparam [IW-1:0] ROUND_BIAS = (1 << (FW - 1)) - 1;
 
-  wire [IW:0] out_total = {core_out_re[IW-1], core_out_re} + {1'b0, ROUND_BIAS} +
+  wire [IW:0] ctl_out_total = {core_out_re[IW-1], core_out_re} + {1'b0, ROUND_BIAS} +
       {{IW{1'b0}}, core_out_re[FW]};
-  wire [IW:DW+FW-1] out_top = out_total[IW:DW+FW-1];
-  wire out_over = ~((&out_top) | ~(|out_top));
-  wire [DW-1:0] out_data = out_over ? {out_total[IW], {(DW - 1) {~out_total[IW]}}} :
-                                      out_total[DW+FW-1:FW];
+  wire [IW:DW+FW-1] ctl_out_top = ctl_out_total[IW:DW+FW-1];
+  wire ctl_out_over = ~((&ctl_out_top) | ~(|ctl_out_top));
+  wire [DW-1:0] ctl_out_data = ctl_out_over ? {ctl_out_total[IW], {(DW - 1) {~ctl_out_total[IW]}}} :
+                                              ctl_out_total[DW+FW-1:FW];
 
-  reg out_valid_q;
-  reg [DW-1:0] out_data_q;
-  reg [SW-1:0] out_sb_q;
+  reg ctl_out_valid_q;
+  reg [DW-1:0] ctl_out_data_q;
+  reg [SW-1:0] ctl_out_sb_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_valid_q <= 1'b0;
-    else out_valid_q <= core_out_valid;
+    if (!rst_n) ctl_out_valid_q <= 1'b0;
+    else ctl_out_valid_q <= core_out_valid;
   end
 
   always @(posedge clk) begin
     if (core_out_valid) begin
-      out_data_q <= out_data;
-      out_sb_q <= core_out_sb[SW-1:0];
-      out_sb_q[MDT_SB_ASAT] <= core_out_sb[MDT_SB_ASAT] | out_over;
+      ctl_out_data_q <= ctl_out_data;
+      ctl_out_sb_q <= core_out_sb[SW-1:0];
+      ctl_out_sb_q[MDT_SB_ASAT] <= core_out_sb[MDT_SB_ASAT] | ctl_out_over;
     end
   end
 
   // the tag ends with the transform
-  wire [TAG_W-1:0] unused_out_tag = core_out_sb[CSW-1:SW];
+  wire [TAG_W-1:0] ctl_unused_out_tag = core_out_sb[CSW-1:SW];
 
-  assign ctl_valid = out_valid_q;
-  assign ctl_data  = out_data_q;
-  assign ctl_sb    = out_sb_q;
+  assign ctl_valid = ctl_out_valid_q;
+  assign ctl_data  = ctl_out_data_q;
+  assign ctl_sb    = ctl_out_sb_q;
 
 endmodule
