@@ -45,11 +45,11 @@ module mdt_fiv (
   // --------------------------------------------------------------------------
   // Job tags, plan table and output rounding
   // --------------------------------------------------------------------------
-  wire [TAG_W-1:0] cur_tag;
-  wire [TAGS*NW-1:0] plan_masks;
+  wire [TAG_W-1:0] fiv_cur_tag;
+  wire [TAGS*NW-1:0] fiv_plan_masks;
   wire core_valid;
   wire [IW-1:0] core_re;
-  wire [CSW-1:0] out_sb;
+  wire [CSW-1:0] fiv_out_sb;
 
   mdt_fiv_ctl #(
       .STAGES(NW)
@@ -61,9 +61,9 @@ module mdt_fiv (
       .xsp_plan      (xsp_plan),
       .core_out_valid(core_valid),
       .core_out_re   (core_re),
-      .core_out_sb   (out_sb),
-      .ctl_tag       (cur_tag),
-      .ctl_plan_mask (plan_masks),
+      .core_out_sb   (fiv_out_sb),
+      .ctl_tag       (fiv_cur_tag),
+      .ctl_plan_mask (fiv_plan_masks),
       .ctl_valid     (fiv_valid),
       .ctl_data      (fiv_data),
       .ctl_sb        (fiv_sb)
@@ -73,7 +73,7 @@ module mdt_fiv (
   // Stages on 21-bit samples, the input taken from the registers of mdt_xsp
   // --------------------------------------------------------------------------
   // the imaginary part of the inverse transform is dropped
-  wire [IW-1:0] unused_out_im;
+  wire [IW-1:0] fiv_unused_out_im;
 
   mdt_sdf_core #(
       .INVERSE(1),
@@ -85,15 +85,15 @@ module mdt_fiv (
       .clk           (clk),
       .rst_n         (rst_n),
       .sch_snap      (sch_snap),
-      .core_plan_mask(plan_masks),
+      .core_plan_mask(fiv_plan_masks),
       .core_in_valid (xsp_valid),
       .core_in_re    (xsp_re),
       .core_in_im    (xsp_im),
-      .core_in_sb    ({cur_tag, xsp_sb}),
+      .core_in_sb    ({fiv_cur_tag, xsp_sb}),
       .core_out_valid(core_valid),
       .core_out_re   (core_re),
-      .core_out_im   (unused_out_im),
-      .core_out_sb   (out_sb)
+      .core_out_im   (fiv_unused_out_im),
+      .core_out_sb   (fiv_out_sb)
   );
 
 endmodule
