@@ -187,7 +187,8 @@ def prove(module, params, gold_dir, gate_dir, modules, mapping, work, index):
         rtlil = os.path.join(work, f"{tag}_{side}.il")
         log = os.path.join(work, f"{tag}_{side}.log")
         script = (read_command(root, module, params, modules)
-                  + f"; proc; opt_clean; rename {module} {side}; write_rtlil {rtlil}")
+                  + f"; proc; memory -nomap; memory_map; opt_clean; rename {module} {side}; "
+                  f"write_rtlil {rtlil}")
         if not yosys(script, log):
             fail(f"{module} {params}: {side} does not elaborate, see {log}")
         sides[side] = rtlil
