@@ -53,122 +53,122 @@ module mdt_hst_rd (
   // ==========================================================================
   // Word sequencer
   // ==========================================================================
-  reg busy;
-  reg write_phase;
-  reg [AW-1:0] word;
-  reg [AW-1:0] last_word;
-  reg [MDT_CHAN_W-1:0] chan;
-  reg bank_buf;
+  reg hst_rd_busy;
+  reg hst_rd_write_phase;
+  reg [AW-1:0] hst_rd_word;
+  reg [AW-1:0] hst_rd_last_word;
+  reg [MDT_CHAN_W-1:0] hst_rd_chan;
+  reg hst_rd_bank_buf;
 
   // Last word of the job: N/2 - 1 = 128 x 2^size - 1
-  wire [SHIFT_W-1:0] job_shift = {{(SHIFT_W - MDT_SIZE_W) {1'b0}}, sch_rd_size} + WORDS_256_LOG2;
-  wire [AW-1:0] job_last_word = ~({AW{1'b1}} << job_shift);
-  wire at_last_word = (word == last_word);
+  wire [SHIFT_W-1:0] hst_rd_job_shift = {{(SHIFT_W - MDT_SIZE_W) {1'b0}}, sch_rd_size} + WORDS_256_LOG2;
+  wire [AW-1:0] hst_rd_job_last_word = ~({AW{1'b1}} << hst_rd_job_shift);
+  wire hst_rd_at_last_word = (hst_rd_word == hst_rd_last_word);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy        <= 1'b0;
-      write_phase <= 1'b0;
-      word        <= {AW{1'b0}};
-      last_word   <= {AW{1'b0}};
-      chan        <= {MDT_CHAN_W{1'b0}};
-      bank_buf    <= 1'b0;
+      hst_rd_busy        <= 1'b0;
+      hst_rd_write_phase <= 1'b0;
+      hst_rd_word        <= {AW{1'b0}};
+      hst_rd_last_word   <= {AW{1'b0}};
+      hst_rd_chan        <= {MDT_CHAN_W{1'b0}};
+      hst_rd_bank_buf    <= 1'b0;
     end else if (sch_rd_start) begin
-      busy        <= 1'b1;
-      write_phase <= 1'b0;
-      word        <= {AW{1'b0}};
-      last_word   <= job_last_word;
-      chan        <= sch_rd_chan;
-      bank_buf    <= sch_rd_buf;
-    end else if (busy) begin
-      write_phase <= !write_phase;
-      if (write_phase) begin
-        word <= word + 1'b1;
-        if (at_last_word) begin
-          busy <= 1'b0;
+      hst_rd_busy        <= 1'b1;
+      hst_rd_write_phase <= 1'b0;
+      hst_rd_word        <= {AW{1'b0}};
+      hst_rd_last_word   <= hst_rd_job_last_word;
+      hst_rd_chan        <= sch_rd_chan;
+      hst_rd_bank_buf    <= sch_rd_buf;
+    end else if (hst_rd_busy) begin
+      hst_rd_write_phase <= !hst_rd_write_phase;
+      if (hst_rd_write_phase) begin
+        hst_rd_word <= hst_rd_word + 1'b1;
+        if (hst_rd_at_last_word) begin
+          hst_rd_busy <= 1'b0;
         end
       end
     end
   end
 
-  assign hst_rd_ram_en   = busy;
-  assign hst_rd_ram_we   = write_phase;
-  assign hst_rd_ram_chan = chan;
-  assign hst_rd_ram_buf  = bank_buf;
-  assign hst_rd_ram_addr = word;
+  assign hst_rd_ram_en   = hst_rd_busy;
+  assign hst_rd_ram_we   = hst_rd_write_phase;
+  assign hst_rd_ram_chan = hst_rd_chan;
+  assign hst_rd_ram_buf  = hst_rd_bank_buf;
+  assign hst_rd_ram_addr = hst_rd_word;
 
   // ==========================================================================
   // Read data to bins
   // ==========================================================================
-  reg rd_valid_s1;
-  reg rd_last_s1;
-  reg word_valid_s2;
-  reg word_last_s2;
-  reg [WORD_W-1:0] word_s2;
-  reg hi_valid_s3;
-  reg hi_last_s3;
-  reg [MDT_CNT_W-1:0] hi_count_s3;
-  reg out_valid;
-  reg out_last;
-  reg out_sat;
-  reg [MDT_CNT_W-1:0] out_count;
+  reg hst_rd_valid_s1;
+  reg hst_rd_last_s1;
+  reg hst_rd_word_valid_s2;
+  reg hst_rd_word_last_s2;
+  reg [WORD_W-1:0] hst_rd_word_s2;
+  reg hst_rd_hi_valid_s3;
+  reg hst_rd_hi_last_s3;
+  reg [MDT_CNT_W-1:0] hst_rd_hi_count_s3;
+  reg hst_rd_out_valid_s4;
+  reg hst_rd_out_last_s4;
+  reg hst_rd_out_sat_s4;
+  reg [MDT_CNT_W-1:0] hst_rd_out_count_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_s1   <= 1'b0;
-      rd_last_s1    <= 1'b0;
-      word_valid_s2 <= 1'b0;
-      word_last_s2  <= 1'b0;
-      hi_valid_s3   <= 1'b0;
-      hi_last_s3    <= 1'b0;
-      out_valid     <= 1'b0;
-      out_last      <= 1'b0;
-      out_sat       <= 1'b0;
+      hst_rd_valid_s1      <= 1'b0;
+      hst_rd_last_s1       <= 1'b0;
+      hst_rd_word_valid_s2 <= 1'b0;
+      hst_rd_word_last_s2  <= 1'b0;
+      hst_rd_hi_valid_s3   <= 1'b0;
+      hst_rd_hi_last_s3    <= 1'b0;
+      hst_rd_out_valid_s4  <= 1'b0;
+      hst_rd_out_last_s4   <= 1'b0;
+      hst_rd_out_sat_s4    <= 1'b0;
     end else begin
-      rd_valid_s1   <= busy && !write_phase;
-      rd_last_s1    <= busy && !write_phase && at_last_word;
-      word_valid_s2 <= rd_valid_s1;
-      word_last_s2  <= rd_last_s1;
-      hi_valid_s3   <= word_valid_s2;
-      hi_last_s3    <= word_last_s2;
+      hst_rd_valid_s1   <= hst_rd_busy && !hst_rd_write_phase;
+      hst_rd_last_s1    <= hst_rd_busy && !hst_rd_write_phase && hst_rd_at_last_word;
+      hst_rd_word_valid_s2 <= hst_rd_valid_s1;
+      hst_rd_word_last_s2  <= hst_rd_last_s1;
+      hst_rd_hi_valid_s3   <= hst_rd_word_valid_s2;
+      hst_rd_hi_last_s3    <= hst_rd_word_last_s2;
 
       // Even bin from the word, odd bin one cycle later
-      if (word_valid_s2) begin
-        out_valid <= 1'b1;
-        out_last  <= 1'b0;
-        out_sat   <= (word_s2[0+:MDT_CNT_W] == MDT_CNT_MAX);
-      end else if (hi_valid_s3) begin
-        out_valid <= 1'b1;
-        out_last  <= hi_last_s3;
-        out_sat   <= (hi_count_s3 == MDT_CNT_MAX);
+      if (hst_rd_word_valid_s2) begin
+        hst_rd_out_valid_s4 <= 1'b1;
+        hst_rd_out_last_s4  <= 1'b0;
+        hst_rd_out_sat_s4   <= (hst_rd_word_s2[0+:MDT_CNT_W] == MDT_CNT_MAX);
+      end else if (hst_rd_hi_valid_s3) begin
+        hst_rd_out_valid_s4 <= 1'b1;
+        hst_rd_out_last_s4  <= hst_rd_hi_last_s3;
+        hst_rd_out_sat_s4   <= (hst_rd_hi_count_s3 == MDT_CNT_MAX);
       end else begin
-        out_valid <= 1'b0;
-        out_last  <= 1'b0;
-        out_sat   <= 1'b0;
+        hst_rd_out_valid_s4 <= 1'b0;
+        hst_rd_out_last_s4  <= 1'b0;
+        hst_rd_out_sat_s4   <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rd_valid_s1) begin
-      word_s2 <= hst_rd_ram_rdata;
+    if (hst_rd_valid_s1) begin
+      hst_rd_word_s2 <= hst_rd_ram_rdata;
     end
-    if (word_valid_s2) begin
-      hi_count_s3 <= word_s2[MDT_CNT_W+:MDT_CNT_W];
+    if (hst_rd_word_valid_s2) begin
+      hst_rd_hi_count_s3 <= hst_rd_word_s2[MDT_CNT_W+:MDT_CNT_W];
     end
-    if (word_valid_s2) begin
-      out_count <= word_s2[0+:MDT_CNT_W];
-    end else if (hi_valid_s3) begin
-      out_count <= hi_count_s3;
+    if (hst_rd_word_valid_s2) begin
+      hst_rd_out_count_s4 <= hst_rd_word_s2[0+:MDT_CNT_W];
+    end else if (hst_rd_hi_valid_s3) begin
+      hst_rd_out_count_s4 <= hst_rd_hi_count_s3;
     end
   end
 
   // The last clear write went out three cycles before the last bin, so the
   // bank is clean when the stream ends.
-  assign hst_rd_valid = out_valid;
-  assign hst_rd_count = out_count;
-  assign hst_rd_last  = out_last;
-  assign hst_rd_done  = out_last;
-  assign hst_sat_inc  = out_sat;
+  assign hst_rd_valid = hst_rd_out_valid_s4;
+  assign hst_rd_count = hst_rd_out_count_s4;
+  assign hst_rd_last  = hst_rd_out_last_s4;
+  assign hst_rd_done  = hst_rd_out_last_s4;
+  assign hst_sat_inc  = hst_rd_out_sat_s4;
 
 endmodule
