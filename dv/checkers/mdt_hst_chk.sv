@@ -497,14 +497,14 @@ bind mdt_hst_eng mdt_hst_eng_chk #(
 ) u_eng_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .table_used  (table_used),
-    .ent_valid   (ent_valid),
-    .ent_tag     (ent_tag),
-    .ent_word    (ent_word),
-    .ent_inc_lo  (ent_inc_lo),
-    .ent_inc_hi  (ent_inc_hi),
-    .add_valid_s2(add_valid_s2),
-    .add_idx_s2  (add_idx_s2),
-    .rd_issue    (rd_issue),
-    .wr_valid_s3 (wr_valid_s3)
+    .table_used  (hst_eng_table_used),
+    .ent_valid   (hst_eng_ent_valid),
+    .ent_tag     (hst_eng_ent_tag),
+    .ent_word    (hst_eng_ent_word),
+    .ent_inc_lo  (hst_eng_ent_inc_lo),
+    .ent_inc_hi  (hst_eng_ent_inc_hi),
+    .add_valid_s2(hst_eng_add_valid_s2),
+    .add_idx_s2  (hst_eng_add_idx_s2),
+    .rd_issue    (hst_eng_rd_issue),
+    .wr_valid_s3 (hst_eng_wr_valid_s3)
 );

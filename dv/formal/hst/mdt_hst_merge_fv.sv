@@ -110,24 +110,24 @@ module mdt_hst_merge_fv (
     // Queue order, stage timing, the merge-count bound, one open entry per
     // word and fresh read data. Together with the per-word balance below they
     // are inductive, so the proof is not bounded.
-    wire phase = u_eng.phase;
-    wire [TABLE_DEPTH-1:0] ent_valid = u_eng.ent_valid;
-    wire [TABLE_DEPTH-1:0] ent_tag = u_eng.ent_tag;
-    wire [TABLE_DEPTH*AW-1:0] ent_word = u_eng.ent_word;
-    wire [TABLE_DEPTH*INC_W-1:0] ent_inc_lo = u_eng.ent_inc_lo;
-    wire [TABLE_DEPTH*INC_W-1:0] ent_inc_hi = u_eng.ent_inc_hi;
-    wire [IDX_W:0] alloc_ptr = u_eng.alloc_ptr;
-    wire [IDX_W:0] read_ptr = u_eng.read_ptr;
-    wire [IDX_W:0] table_used = u_eng.table_used;
-    wire rd_valid_s1 = u_eng.rd_valid_s1;
-    wire [IDX_W-1:0] rd_idx_s1 = u_eng.rd_idx_s1;
-    wire rd_tag_s1 = u_eng.rd_tag_s1;
-    wire add_valid_s2 = u_eng.add_valid_s2;
-    wire [IDX_W-1:0] add_idx_s2 = u_eng.add_idx_s2;
-    wire [WORD_W-1:0] add_word_s2 = u_eng.add_word_s2;
-    wire wr_valid_s3 = u_eng.wr_valid_s3;
-    wire wr_tag_s3 = u_eng.wr_tag_s3;
-    wire [AW-1:0] wr_addr_s3 = u_eng.wr_addr_s3;
+    wire phase = u_eng.hst_eng_phase;
+    wire [TABLE_DEPTH-1:0] ent_valid = u_eng.hst_eng_ent_valid;
+    wire [TABLE_DEPTH-1:0] ent_tag = u_eng.hst_eng_ent_tag;
+    wire [TABLE_DEPTH*AW-1:0] ent_word = u_eng.hst_eng_ent_word;
+    wire [TABLE_DEPTH*INC_W-1:0] ent_inc_lo = u_eng.hst_eng_ent_inc_lo;
+    wire [TABLE_DEPTH*INC_W-1:0] ent_inc_hi = u_eng.hst_eng_ent_inc_hi;
+    wire [IDX_W:0] alloc_ptr = u_eng.hst_eng_alloc_ptr;
+    wire [IDX_W:0] read_ptr = u_eng.hst_eng_read_ptr;
+    wire [IDX_W:0] table_used = u_eng.hst_eng_table_used;
+    wire rd_valid_s1 = u_eng.hst_eng_rd_valid_s1;
+    wire [IDX_W-1:0] rd_idx_s1 = u_eng.hst_eng_rd_idx_s1;
+    wire rd_tag_s1 = u_eng.hst_eng_rd_tag_s1;
+    wire add_valid_s2 = u_eng.hst_eng_add_valid_s2;
+    wire [IDX_W-1:0] add_idx_s2 = u_eng.hst_eng_add_idx_s2;
+    wire [WORD_W-1:0] add_word_s2 = u_eng.hst_eng_add_word_s2;
+    wire wr_valid_s3 = u_eng.hst_eng_wr_valid_s3;
+    wire wr_tag_s3 = u_eng.hst_eng_wr_tag_s3;
+    wire [AW-1:0] wr_addr_s3 = u_eng.hst_eng_wr_addr_s3;
 
     wire [IDX_W:0] unread = alloc_ptr - read_ptr;
     wire [IDX_W-1:0] read_idx = read_ptr[IDX_W-1:0];
@@ -266,7 +266,7 @@ module mdt_hst_merge_fv (
 
         always @* begin
           if (wr_valid_s3 && (wr_tag_s3 == b) && (wr_addr_s3 == w)) begin
-            base = u_eng.wr_data_s3;
+            base = u_eng.hst_eng_wr_data_s3;
           end else begin
             base = bank_word[w];
           end
@@ -278,8 +278,8 @@ module mdt_hst_merge_fv (
               pending_hi = pending_hi + ent_inc_hi[i*INC_W+:INC_W];
             end
           end
-          if (u_eng.evt_valid_s1 && (u_eng.evt_tag_s1 == b) && (u_eng.evt_word_s1 == w)) begin
-            if (u_eng.evt_half_s1) pending_hi = pending_hi + 1;
+          if (u_eng.hst_eng_evt_valid_s1 && (u_eng.hst_eng_evt_tag_s1 == b) && (u_eng.hst_eng_evt_word_s1 == w)) begin
+            if (u_eng.hst_eng_evt_half_s1) pending_hi = pending_hi + 1;
             else pending_lo = pending_lo + 1;
           end
           expect_lo = base[0+:MDT_CNT_W] + pending_lo;
@@ -307,9 +307,9 @@ module mdt_hst_merge_fv (
   wire [AW-1:0] s2_word = g_chan[0].ent_word[g_chan[0].add_idx_s2*AW+:AW];
   wire s2_tag = g_chan[0].ent_tag[g_chan[0].add_idx_s2];
   wire [INC_W-1:0] s2_inc_lo = g_chan[0].ent_inc_lo[g_chan[0].add_idx_s2*INC_W+:INC_W];
-  wire evt_valid = g_chan[0].u_eng.evt_valid_s1;
-  wire evt_tag = g_chan[0].u_eng.evt_tag_s1;
-  wire [AW-1:0] evt_word = g_chan[0].u_eng.evt_word_s1;
+  wire evt_valid = g_chan[0].u_eng.hst_eng_evt_valid_s1;
+  wire evt_tag = g_chan[0].u_eng.hst_eng_evt_tag_s1;
+  wire [AW-1:0] evt_word = g_chan[0].u_eng.hst_eng_evt_word_s1;
 
   always @(posedge clk) begin
     if (rst_n) begin
