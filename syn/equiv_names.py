@@ -21,7 +21,7 @@ def fail(message):
 # ----------------------------------------------------------------------------
 # Source tokens and the rename list
 # ----------------------------------------------------------------------------
-TOKEN = re.compile(r"[A-Za-z_][A-Za-z0-9_$]*|\d+|'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|\S")
+TOKEN = re.compile(r"\.\s*[A-Za-z_][A-Za-z0-9_$]*|[A-Za-z_][A-Za-z0-9_$]*|\d+|'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|\S")
 
 
 def tokens(text):

@@ -142,8 +142,8 @@ bind mdt_sdf_tw mdt_sdf_tw_chk u_chk (
 bind mdt_xsp mdt_xsp_chk u_chk (
     .clk   (clk),
     .rst_n (rst_n),
-    .tpl_wr(tpl_wr),
-    .tpl_rd(tpl_rd)
+    .tpl_wr(xsp_tpl_wr),
+    .tpl_rd(xsp_tpl_rd)
 );
 
 bind mdt_sdf_plan mdt_sdf_plan_chk u_chk (
