@@ -134,8 +134,8 @@ bind mdt_sdf_bf mdt_sdf_bf_chk #(
 bind mdt_sdf_tw mdt_sdf_tw_chk u_chk (
     .clk    (clk),
     .rst_n  (rst_n),
-    .up_use (up_use),
-    .dn_want(dn_want),
+    .up_use (tw_up_use),
+    .dn_want(tw_dn_want),
     .dn_job (tw_dn_in_sb[MDT_SB_JOB_LSB+:2])
 );
 
