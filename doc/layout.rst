@@ -54,6 +54,58 @@ the final report (``6_report.log``).
 Figures are taken from a clean export of one commit (``git archive``) with
 ``FLOW_DIR`` outside the source tree.
 
+1.1 Rename Proof
+----------------
+
+The internal signals of the transform, cross-spectrum and histogram modules
+were renamed to the prefix of their unit after their blocks were laid out.
+A rename does not change the netlist, and this is proved with Yosys rather
+than by a new layout run. ``make equiv-names BASE=<commit> MODULES="..."``
+(``syn/equiv_names.py``, outside CI) takes each module as it is at the base
+commit (gold) and in the work tree (gate) and reads both with
+``read_slang``. Every other module of ``rtl/mdt_top.f`` is a blackbox, so
+the RAM wrappers, multipliers, the twiddle ROM and the submodules are
+compared only at their pins. The module is elaborated at every parameter
+set with which ``mdt_top`` and the layout runs of ``syn/pnr.mk`` and
+``syn/config.mk`` instantiate it. The rename list is derived from the two
+texts: the gate must be the gold text token for token, with names replaced
+one for one and the port list unchanged, or the target fails. The gold
+netlist takes the new names, and ``equiv_make``, ``equiv_simple -seq 4``,
+``equiv_induct -seq 4`` and ``equiv_status -assert`` must prove every
+``$equiv`` cell. An unproven cell, an error, a module missing on either
+side or a module with no instance fails the target.
+
+Each module was proved against the commit before its rename (for example
+``make equiv-names BASE=c58667e MODULES=mdt_ffw_ctl``), with the following
+results. A point is one proven ``$equiv`` bit, summed over the
+parameter sets. The ``mdt_xsp`` count includes its layout run with default
+parameters, which is the same set as its instances in ``mdt_top``.
+
+============== ======= ======= ============== ======= =============
+Module         Base    Renamed Parameter sets Names   Points proven
+============== ======= ======= ============== ======= =============
+mdt_ffw_ctl    c58667e 6c7a1c5 2              33      2,614
+mdt_ffw        6c7a1c5 c640394 2              15      607
+mdt_sdf_dly    c640394 e67e0ec 2              2       968
+mdt_sdf_core   e67e0ec 07b98db 4              11      4,664
+mdt_fiv_ctl    07b98db 1f6014d 2              14      611
+mdt_fiv        1f6014d e3526f7 2              4       328
+mdt_hst_rd     27bce5a dc30424 1              21      132
+mdt_hst_eng    dc30424 2e11a8f 1              35      306
+mdt_xsp        2e11a8f bc07c0c 2              81      3,824
+mdt_sdf_tw     bc07c0c bb92fd6 20             75      32,782
+============== ======= ======= ============== ======= =============
+
+The text of ``mdt_ffw_ctl``, ``mdt_fiv_ctl``, ``mdt_sdf_tw``,
+``mdt_sdf_dly`` and ``mdt_xsp`` at each base is the text of the commits of
+their layout runs in section 6 (``git diff`` shows no change to these
+files). These modules are therefore proved equivalent to the RTL that was
+laid out, and the figures of the transform blocks (section 5.1 and
+section 6) and of ``mdt_xsp`` stand. ``mdt_sdf_bf`` and ``mdt_sdf_plan``
+are unchanged and keep their unprefixed names. Paths in the figures of
+sections 5 and 6 and of Synthesis and Timing keep the names under which
+they were measured.
+
 2 Targets
 =========
 
