@@ -84,7 +84,7 @@ KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 all: lint test elab
 
 help:
-	@echo "make lint | elab | test | check | list"
+	@echo "make lint | elab | test | check | check-seeds | list"
 	@echo "make test-<bench> | bench-<bench> | run-<bench>.<case>"
 	@echo "make coverage | coverage-report | mutants | sdf-sqnr | top-latency | chain-bound"
 	@echo "make formal | formal-hst | formal-sch | formal-pil"
@@ -179,7 +179,7 @@ $(BUILD)/$(1)/V$$($(1)_TOP): $$($(1)_SRCS) $$(wildcard $(RTL_INC)/*.vh) $$($(1)_
 bench-$(1): $(BUILD)/$(1)/V$$($(1)_TOP)
 
 test-$(1): bench-$(1)
-	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $$(filter $(1).%,$(TESTS))
+	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $$(filter $(1).%,$(TEST_LIST))
 endef
 
 $(foreach b,$(BENCHES),$(eval $(call BENCH_RULES,$(b))))
@@ -190,14 +190,26 @@ run-%:
 	@$(MAKE) --no-print-directory bench-$(call bench_of,$*)
 	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $*
 
-# Each case runs as soon as its bench is built, the longest first
+# Each case runs as soon as its bench is built, the longest first. A case
+# of EXTRA_SEED_CASES also runs with EXTRA_SEEDS.
 .SECONDEXPANSION:
 case-%: bench-$$(call bench_of,$$*)
-	@scripts/run_tests.sh --no-tally $(BUILD) "$(KNOWN_FAILURES)" $* || true
+	@$(if $(filter $*,$(EXTRA_SEED_CASES)),SEEDS="$(or $(SEEDS),$(SEED)) $(EXTRA_SEEDS)") \
+	  scripts/run_tests.sh --no-tally $(BUILD) "$(KNOWN_FAILURES)" $* || true
 
-# Top-level cases by their time with seeds 1 and 2 in the instrumented run
-# of make check, longest first, so that no long case starts at the end.
-# A case missing here runs after them.
+# Seeds of make check: seed 1 for every case, and seed 2 as well for the
+# CODED top-level cases. make check-seeds runs seed 2 of every other case.
+CHECK_SEEDS       := 1
+CHECK_EXTRA_SEEDS := 2
+CODED_TOP_CASES    = $(filter top.coded_% top.%_coded,$(TESTS))
+SEED_CASES         = $(filter-out $(CODED_TOP_CASES),$(TESTS))
+
+# Cases of make test and make test-<bench>, every case unless given
+TEST_LIST ?= $(TESTS)
+
+# Top-level cases by their time in the instrumented run of make check,
+# longest first, so that no long case starts at the end. A case missing
+# here runs after them.
 TOP_BY_TIME = top.long_random top.regs_map top.coded_mixed_2048 \
               top.pulse_first_512 top.mode_switch top.pulse_first_2048 \
               top.coded_stop_2048 top.pulse_first_2048_floor_off \
@@ -222,15 +234,21 @@ TOP_BY_TIME = top.long_random top.regs_map top.coded_mixed_2048 \
               top.regs_limits
 SLOW_CASES = $(TOP_BY_TIME) $(filter-out $(TOP_BY_TIME),$(filter top.%,$(TESTS))) \
              pk.random_sep pil.sweep pk.float dvself.float_model
-CASE_ORDER = $(filter $(TESTS),$(SLOW_CASES)) $(filter-out $(SLOW_CASES),$(TESTS))
+CASE_ORDER = $(filter $(TEST_LIST),$(SLOW_CASES)) $(filter-out $(SLOW_CASES),$(TEST_LIST))
 
 test:
 	@rm -rf $(BUILD)/results
 	+@$(MAKE) --no-print-directory $(MAKE_JOBS) -k $(addprefix case-,$(CASE_ORDER)); \
-	  $(if $(DRY_RUN),echo scripts/run_tests.sh --tally $(BUILD) ...,scripts/run_tests.sh --tally $(BUILD) $(TESTS))
+	  $(if $(DRY_RUN),echo scripts/run_tests.sh --tally $(BUILD) ...,scripts/run_tests.sh --tally $(BUILD) $(TEST_LIST))
 
 check:
 	@BUILD=$(BUILD) scripts/check_all.sh
+
+# Seed 2 of the cases that make check runs with seed 1 alone, outside CI
+# and before every landing that changes RTL
+.PHONY: check-seeds
+check-seeds:
+	+@$(MAKE) --no-print-directory SEEDS=2 EXTRA_SEED_CASES= TEST_LIST="$(SEED_CASES)" test
 
 mutants:
 	+@$(if $(DRY_RUN),echo "scripts/mutants.sh run $(BUILD)",scripts/mutants.sh run $(BUILD))

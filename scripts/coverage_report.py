@@ -127,13 +127,15 @@ def read_results(results_dir, tests):
     return results
 
 
-def select(dat_dir, results, seeds, known):
-    """Coverage files to merge and their count per case. A failed case and a
-    known failure whose signature was not matched for every seed are left out."""
+def select(dat_dir, results, seeds_of, known):
+    """Coverage files to merge and their count per case, with the seeds of
+    each case in seeds_of. A failed case and a known failure whose signature
+    was not matched for every seed are left out."""
     inputs = []
     files = OrderedDict()
     for test, result in results.items():
         files[test] = 0
+        seeds = seeds_of[test]
         if result is None:
             continue
         word, matched = result
@@ -166,9 +168,9 @@ def select(dat_dir, results, seeds, known):
     return inputs, files
 
 
-def merge(dat_dir, results, seeds, known, merged):
+def merge(dat_dir, results, seeds_of, known, merged):
     """Files merged of every case; an empty dict on failure."""
-    inputs, files = select(dat_dir, results, seeds, known)
+    inputs, files = select(dat_dir, results, seeds_of, known)
     if not inputs:
         fail("no coverage file to merge")
         return {}
@@ -183,7 +185,20 @@ def merge(dat_dir, results, seeds, known, merged):
     return files
 
 
-def print_cases(results, files, seeds, known):
+def seed_text(seeds_of):
+    """Seeds of the run, for example '1, and 1 2 for 25 cases'."""
+    counts = OrderedDict()
+    for seeds in seeds_of.values():
+        key = " ".join(seeds)
+        counts[key] = counts.get(key, 0) + 1
+    ranked = sorted(counts.items(), key=lambda item: -item[1])
+    text = ranked[0][0] if ranked else ""
+    for key, count in ranked[1:]:
+        text += ", and %s for %d cases" % (key, count)
+    return text
+
+
+def print_cases(results, files, seeds_of, known):
     """Cases merged, with every known failure, failed case and case short of files named."""
     counts = OrderedDict((word, 0) for word in ("PASS", "XFAIL"))
     failed = 0
@@ -195,15 +210,15 @@ def print_cases(results, files, seeds, known):
     print("")
     print("Cases merged: %d coverage files of %d of %d cases, seeds %s" % (
         sum(files.values()), sum(1 for count in files.values() if count > 0), len(results),
-        " ".join(seeds)))
+        seed_text(seeds_of)))
     print("  %d passed, %d listed known failures with their signature, %d failed and not "
           "merged" % (counts["PASS"], counts["XFAIL"], failed))
     for test, result in results.items():
         word = result[0] if result else "NONE"
-        if word == "PASS" and files[test] == len(seeds):
+        if word == "PASS" and files[test] == len(seeds_of[test]):
             continue
         print("  %-6s %-44s %d of %d files%s%s" % (
-            word, test, files[test], len(seeds),
+            word, test, files[test], len(seeds_of[test]),
             ", listed known failure" if test in known else "",
             ", not merged" if word == "FAIL" else ""))
 
@@ -240,6 +255,10 @@ def main():
     parser.add_argument("--dat-dir", required=True)
     parser.add_argument("--tests", required=True, help="bench.case names, space separated")
     parser.add_argument("--seeds", required=True, help="seeds every case ran with, space separated")
+    parser.add_argument("--extra-seeds", default="",
+                        help="further seeds of the cases of --extra-seed-cases")
+    parser.add_argument("--extra-seed-cases", default="",
+                        help="cases that also ran with --extra-seeds, space separated")
     parser.add_argument("--results-dir", required=True, help="result file of every case")
     parser.add_argument("--known", default="", help="known failures, space separated")
     parser.add_argument("--file-list", required=True)
@@ -287,9 +306,17 @@ def main():
     seeds = args.seeds.split()
     if not seeds:
         fail("no seed given")
+    extra_seeds = args.extra_seeds.split()
+    extra_cases = set(args.extra_seed_cases.split())
+    if extra_cases and not extra_seeds:
+        fail("cases given for extra seeds, but no extra seed")
+    for test in sorted(extra_cases - set(tests)):
+        fail("%s is given for extra seeds but is no case of the report" % test)
+    seeds_of = OrderedDict((test, seeds + [seed for seed in extra_seeds if seed not in seeds]
+                            if test in extra_cases else seeds) for test in tests)
     known = set(args.known.split())
     results = read_results(args.results_dir, tests)
-    files = merge(args.dat_dir, results, seeds, known, args.merged)
+    files = merge(args.dat_dir, results, seeds_of, known, args.merged)
     if not files:
         print("coverage: FAIL")
         return 1
@@ -357,7 +384,7 @@ def main():
                      if all((path, "-", "file") in exclusions
                             for path in shipped if unit_of(path) == unit))
 
-    print_cases(results, files, seeds, known)
+    print_cases(results, files, seeds_of, known)
 
     print("")
     print("Coverage of the shipped RTL (%d coverage files of %d of %d cases merged)" % (

@@ -13,7 +13,9 @@ COV_FLAGS   := --coverage-line --coverage-user -DMDT_COVERAGE
 # (VL_OPT in the Makefile). GCC needs over 40 minutes for it at -O1.
 
 COV_REPORT = python3 scripts/coverage_report.py --dat-dir $(COVERAGE_DIR) \
-             --tests "$(TESTS)" --seeds "$(COV_SEEDS)" --results-dir $(COV_RESULTS) \
+             --tests "$(TEST_LIST)" --seeds "$(COV_SEEDS)" --results-dir $(COV_RESULTS) \
+             --extra-seeds "$(EXTRA_SEEDS)" \
+             --extra-seed-cases "$(filter $(TEST_LIST),$(EXTRA_SEED_CASES))" \
              --known "$(KNOWN_FAILURES)" --file-list $(TOP_F) \
              --points dv/cover/cover_points.txt --exclusions dv/cover/exclusions.txt \
              --known-misses dv/cover/known_misses.txt \

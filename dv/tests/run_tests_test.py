@@ -247,7 +247,8 @@ def test_report(folder, build):
                 handle.write("# SystemC::Coverage-3\n")
 
     results = report.read_results(results_dir, tests)
-    inputs, files = report.select(dat_dir, results, ["1", "2"], known)
+    both = dict((test, ["1", "2"]) for test in tests)
+    inputs, files = report.select(dat_dir, results, both, known)
     merged = sorted(set(os.path.basename(path).split(".seed")[0] for path in inputs))
     check(merged == ["fake.listed_ok", "fake.plain_pass"],
           "report merges only passes and matched known failures: %s" % merged)
@@ -258,13 +259,37 @@ def test_report(folder, build):
         check(re.search(re.escape(name) + r" .*not merged", text) is not None,
               "report names %s as not merged" % name)
 
+    # Seed 1 alone for most cases, as in make check: a case merges the files
+    # of its own seeds, and a flag line for seed 1 alone matches only there
+    del report.failures[:]
+    first = dict((test, ["1"]) for test in tests)
+    first["fake.listed_ok"] = ["1", "2"]
+    os.remove(os.path.join(dat_dir, "fake.plain_pass.seed2.dat"))
+    inputs, files = report.select(dat_dir, results, first, known)
+    text = "\n".join(report.failures)
+    check(files["fake.plain_pass"] == 1 and files["fake.listed_ok"] == 2 and
+          files["fake.listed_oneseed"] == 1,
+          "report merges the files of each case's seeds: %d, %d and %d" % (
+              files["fake.plain_pass"], files["fake.listed_ok"], files["fake.listed_oneseed"]))
+    check("fake.plain_pass" not in text and "fake.listed_oneseed" not in text,
+          "no failure for a case with seed 1 alone")
+    check(re.search(r"fake\.listed_noflag .*not merged", text) is not None,
+          "an XFAIL without its flag line is not merged with seed 1 alone")
+    check(report.seed_text(first) == "1, and 1 2 for 1 cases",
+          "seeds of the report named: %s" % report.seed_text(first))
+
     # A matched known failure without its coverage file fails the report
     os.remove(os.path.join(dat_dir, "fake.listed_ok.seed2.dat"))
     del report.failures[:]
-    inputs, files = report.select(dat_dir, results, ["1", "2"], known)
+    inputs, files = report.select(dat_dir, results, both, known)
     check(files["fake.listed_ok"] == 1 and
           any("fake.listed_ok.seed2.dat" in message for message in report.failures),
           "a matched known failure without its coverage file fails the report")
+    del report.failures[:]
+    inputs, files = report.select(dat_dir, results, first, known)
+    check(files["fake.listed_ok"] == 1 and
+          any("fake.listed_ok.seed2.dat" in message for message in report.failures),
+          "a case with an extra seed without that seed's file fails the report")
 
 
 # ----------------------------------------------------------------------------
