@@ -5,10 +5,12 @@
 # draw UNIT COUNT CLASS : append COUNT rows for UNIT (CLASS control or data)
 # relocate              : follow rows through moved and edited lines, retire
 #                         rows whose mutated text is gone
-# run BUILD             : run every row of an enabled unit against its bench,
-#                         after a baseline run of the bench on an unmutated copy
+# run BUILD             : run every row of an enabled unit against its cases
+#                         in dv/mutants/cases.tsv, after a baseline run of
+#                         those cases on an unmutated copy
 set -u
 table=dv/mutants/table.tsv
+cases_file=dv/mutants/cases.tsv
 enabled=dv/mutants/enabled_units.txt
 slow_units="pk pil sdf"
 
@@ -115,23 +117,28 @@ PY
 # Baseline: the unit's bench built and run on an unmutated copy
 # ----------------------------------------------------------------------------
 # The folder gets "verdict" (PASS or FAIL with its reason) and "passed",
-# the cases that passed, and "bench.done" once the bench build has ended.
+# the cases that passed. Only the cases that the unit's rows list run.
 run_base() {
   local unit=$1 build=$2
   local work="$build/mutants/base-$unit" begin=$SECONDS built
+  local cases
+  cases=$(tr "\n" " " < "$build/mutants/base-$unit.cases" 2> /dev/null)
   rm -rf "$work"
   mkdir -p "$work"
+  : > "$work/passed"
+  if [ -z "$cases" ]; then
+    echo "FAIL no row of the unit lists a case in $cases_file" > "$work/verdict"
+    echo "BASELINE $unit FAIL no cases listed"
+    return
+  fi
   copy_tree "$work" "$build"
   if ! make -C "$work" --no-print-directory BUILD=build "bench-$unit" > "$work/build.out" 2>&1; then
     echo "FAIL bench-$unit does not build on the unmutated copy" > "$work/verdict"
-    : > "$work/passed"
-    : > "$work/bench.done"
     echo "BASELINE $unit FAIL bench-$unit does not build ($((SECONDS - begin)) s)"
     return
   fi
   built=$SECONDS
-  : > "$work/bench.done"
-  make -C "$work" --no-print-directory BUILD=build "test-$unit" > "$work/run.out" 2>&1
+  make -C "$work" --no-print-directory BUILD=build TEST_LIST="$cases" "test-$unit" > "$work/run.out" 2>&1
   local rc=$? failed
   awk '$1 == "PASS" { print $2 }' "$work/run.out" > "$work/passed"
   failed=$(awk '$1 == "FAIL" { printf " %s", $2 }' "$work/run.out")
@@ -149,28 +156,29 @@ run_base() {
 # ----------------------------------------------------------------------------
 # The folder gets "outcome": error with a reason, survived, time-out,
 # failed with the first failing case, or nocase (the target failed and
-# named no case). A mutant whose baseline has already failed is not run.
-# A mutant first waits for its unit's baseline bench (at most base_wait
-# seconds), so that its build takes every object whose C++ the fault leaves
-# unchanged from the compiler cache. The wait changes no result.
-base_wait=3600
+# named no case). Only the row's cases of cases.tsv run, in their order. A
+# mutant starts after its unit's baseline, so that its build takes every
+# object whose C++ the fault leaves unchanged from the compiler cache, and
+# a mutant whose baseline failed is not run.
 
 run_one() {
   local row=$1 build=$2
   IFS=$'\t' read -r id unit class file line_no old_text new_text target status <<< "$row"
   local work="$build/mutants/$id" base="$build/mutants/base-$unit"
-  local begin=$SECONDS built
+  local begin=$SECONDS built cases
   rm -rf "$work"
   mkdir -p "$work"
-  while [ ! -e "$base/bench.done" ] && [ $((SECONDS - begin)) -lt $base_wait ]; do
-    sleep 5
-  done
-  begin=$SECONDS
   case $(cat "$base/verdict" 2> /dev/null) in
     FAIL*)
       echo "error baseline: $(cat "$base/verdict")" > "$work/outcome"
       return ;;
   esac
+  cases=$(tr "\n" " " < "$build/mutants/$id.cases" 2> /dev/null)
+  if [ -z "$cases" ]; then
+    echo "error no case of its bench listed in $cases_file" > "$work/outcome"
+    echo "ran $id $unit: no cases listed"
+    return
+  fi
   copy_tree "$work" "$build"
   if ! patch_row "$work" "$file" "$line_no" "$old_text" "$new_text"; then
     echo "error line changed since the draw" > "$work/outcome"
@@ -184,7 +192,8 @@ run_one() {
   fi
   built=$SECONDS
   local first outcome
-  if STOP_AT_FAIL=1 make -C "$work" --no-print-directory BUILD=build "$target" > "$work/run.out" 2>&1; then
+  if STOP_AT_FAIL=1 make -C "$work" --no-print-directory BUILD=build TEST_LIST="$cases" "$target" \
+      > "$work/run.out" 2>&1; then
     outcome=survived
   else
     first=$(grep -m1 -E '^FAIL ' "$work/run.out")
@@ -388,7 +397,7 @@ run() {
   local build=$1 jobs=${MUTANT_JOBS:-$(nproc)}
   [ -f "$table" ] || { echo "no mutant table"; echo "mutants: 0 killed, 1 survived"; exit 1; }
   export -f copy_tree patch_row run_base run_one equiv_one run_row
-  export equiv_warm_up equiv_depth base_wait
+  export equiv_warm_up equiv_depth cases_file
 
   # Folders of an earlier run are removed, so that no outcome or baseline
   # of it is read. Every copy builds with the compiler cache of the build
@@ -398,13 +407,17 @@ run() {
   export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
 
   # Retired rows are listed, not run; waived rows get their proof
+  # MUTANT_UNITS replaces the enabled units, for a run of a few units by hand
+  local units
+  units=$(grep -v '^#' "$enabled" 2> /dev/null)
+  [ -n "${MUTANT_UNITS:-}" ] && units=$(printf '%s\n' $MUTANT_UNITS)
   local retired=0 row unit status
   : > "$build/mutants/waived.tsv"
   : > "$build/mutants/selected.tsv"
   while IFS= read -r row; do
     unit=$(echo "$row" | cut -f2)
     status=$(echo "$row" | cut -f9)
-    grep -qx "$unit" "$enabled" 2> /dev/null || continue
+    grep -qx "$unit" <<< "$units" || continue
     case $status in
       equivalent*) echo "$row" >> "$build/mutants/waived.tsv" ;;
       retired*) echo "RETIRED $(echo "$row" | cut -f1) $unit $status"; retired=$((retired + 1)) ;;
@@ -420,16 +433,62 @@ run() {
   awk -F'\t' -v units=" $slow_units " 'index(units, " " $2 " ") == 0' \
     "$build/mutants/selected.tsv" >> "$build/mutants/ordered.tsv"
 
-  # One queue: the proofs, the baselines, then the mutants. Rows are judged
-  # after the queue.
+  # Cases of each row from cases.tsv, each a case of the row's bench. The
+  # baseline of a unit runs every case that one of its rows lists.
+  local tests id target bench listed case_name
+  tests=" $(make --no-print-directory list | tr '\n' ' ') "
+  while IFS= read -r row; do
+    IFS=$'\t' read -r id unit _ _ _ _ _ target _ <<< "$row"
+    bench=${target#test-}
+    listed=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$cases_file" 2> /dev/null)
+    : > "$build/mutants/$id.cases"
+    for case_name in $listed; do
+      if [[ $tests != *" $case_name "* ]] || [ "${case_name%%.*}" != "$bench" ]; then
+        echo "MUTANT CASES $id lists $case_name, which is no case of bench $bench"
+        : > "$build/mutants/$id.cases"
+        break
+      fi
+      echo "$case_name" >> "$build/mutants/$id.cases"
+    done
+    cat "$build/mutants/$id.cases" >> "$build/mutants/base-$unit.cases"
+  done < "$build/mutants/ordered.tsv"
+  for unit in $(cut -f2 "$build/mutants/ordered.tsv" | sort -u); do
+    awk '!seen[$0]++' "$build/mutants/base-$unit.cases" > "$build/mutants/base-$unit.list"
+    mv "$build/mutants/base-$unit.list" "$build/mutants/base-$unit.cases"
+  done
+
+  # One queue under make: the proofs, the baselines, then the mutants, each
+  # mutant after its unit's baseline. Under a caller's job server the queue
+  # joins it, and otherwise it gets MUTANT_JOBS jobs. Rows are judged after
+  # the queue.
+  local queue="$build/mutants/queue.mk" number=0 name all=""
   {
-    cat "$build/mutants/waived.tsv"
-    awk -F'\t' '!seen[$2]++ { print "BASE\t" $2 }' "$build/mutants/ordered.tsv"
-    cat "$build/mutants/ordered.tsv"
-  } | while IFS= read -r row; do
-    printf '%s\0' "$row"
-  done | xargs -0 -P "$jobs" -I{} bash -c 'run_row "$1" "$2"' _ {} "$build" |
-    tee "$build/mutants/progress.txt"
+    echo "SHELL := /bin/bash"
+    while IFS= read -r row; do
+      number=$((number + 1))
+      case $row in
+        BASE$'\t'*) name=base-$(echo "$row" | cut -f2) ;;
+        *) name=row-$(echo "$row" | cut -f1) ;;
+      esac
+      all="$all $name"
+      printf '%s\n' "$row" > "$build/mutants/$name.row"
+      if [[ $name == row-* ]] && [[ $(echo "$row" | cut -f9) != equivalent* ]]; then
+        echo "$name: base-$(echo "$row" | cut -f2)"
+      fi
+      printf '%s:\n\t+@run_row "$$(cat %s)" %s || true\n' "$name" \
+        "$build/mutants/$name.row" "$build"
+    done < <(
+      cat "$build/mutants/waived.tsv"
+      awk -F'\t' '!seen[$2]++ { print "BASE\t" $2 }' "$build/mutants/ordered.tsv"
+      cat "$build/mutants/ordered.tsv")
+    echo ".PHONY: all$all"
+    echo "all:$all"
+  } > "$queue.body"
+  { echo ".DEFAULT_GOAL := all"; cat "$queue.body"; } > "$queue"
+  rm -f "$queue.body"
+  local job_flag="-j $jobs"
+  [[ ${MAKEFLAGS:-} == *jobserver* ]] && job_flag=""
+  make --no-print-directory $job_flag -f "$queue" all | tee "$build/mutants/progress.txt"
   grep '^BASELINE' "$build/mutants/progress.txt" >> "$build/mutants/results.txt"
   cat "$build/mutants/waived.tsv" "$build/mutants/selected.tsv" | while IFS= read -r row; do
     judge "$row" "$build"
