@@ -4,9 +4,60 @@
 # ============================================================================
 set -u
 build=${BUILD:-build}
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
 summary="$build/check_summary.txt"
+cov_build=$(cd "$build" && pwd)/cov
+cov_dir=$cov_build/dat
+export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
+
+# Seeds of the instrumented run: CHECK_SEEDS for every case, and
+# CHECK_EXTRA_SEEDS as well for the CODED top-level cases (Makefile)
+seed_vars=(SEEDS='$(CHECK_SEEDS)' EXTRA_SEEDS='$(CHECK_EXTRA_SEEDS)'
+           EXTRA_SEED_CASES='$(CODED_TOP_CASES)')
+
+# Steps in the order they start, the longest paths first. The top bench
+# build and its cases lead the test step, and the mutant queue starts with
+# the proof of the waived row and the baselines.
+steps="test mutants formal-hst formal-sch formal-pil lint elab ram_check sta_selftest
+       sdf_model syn_report runner coverage"
+
+# ----------------------------------------------------------------------------
+# One step: output in BUILD/NAME.out, exit status in BUILD/NAME.rc, wall time
+# in BUILD/NAME.time
+# ----------------------------------------------------------------------------
+# Every make below joins the job server of the step make file, so that the
+# Verilator builds, the test runner and the mutants share JOBS jobs.
+run_step() {
+  local name=$1 begin rc
+  begin=$(date +%s)
+  rm -f "$build/$name.rc"
+  case $name in
+    test)
+      make --no-print-directory BUILD="$cov_build" JOBS="$jobs" COVERAGE_DIR="$cov_dir" \
+        VL_EXTRA_FLAGS="--coverage-line --coverage-user -DMDT_COVERAGE" "${seed_vars[@]}" test ;;
+    coverage)
+      make --no-print-directory BUILD="$build" COVERAGE_DIR="$cov_dir" \
+        COV_RESULTS="$cov_build/results" "${seed_vars[@]}" coverage-report ;;
+    mutants) make --no-print-directory BUILD="$build" JOBS="$jobs" mutants ;;
+    lint | elab | formal-*) make --no-print-directory BUILD="$build" "$name" ;;
+    ram_check) make --no-print-directory BUILD="$build" ram-check ;;
+    sta_selftest) make --no-print-directory BUILD="$build" sta-selftest ;;
+    sdf_model) python3 dv/model/sdf_fixed.py --selftest ;;
+    syn_report) python3 dv/tests/syn_report_test.py ;;
+    runner) python3 dv/tests/run_tests_test.py ;;
+    *) echo "unknown step $name"; false ;;
+  esac > "$build/$name.out" 2>&1
+  rc=$?
+  echo $(($(date +%s) - begin)) > "$build/$name.time"
+  echo $rc > "$build/$name.rc"
+}
+
+if [ "${1:-}" = --step ]; then
+  run_step "$2"
+  exit 0
+fi
+
 : > "$summary"
 pass=0
 fail=0
@@ -21,22 +72,7 @@ record() {
   fi
 }
 
-# Background step: output in BUILD/NAME.out, exit status in BUILD/NAME.rc,
-# wall time in BUILD/NAME.time
-launch() {
-  local name=$1
-  shift
-  rm -f "$build/$name.rc"
-  (
-    begin=$(date +%s)
-    "$@" > "$build/$name.out" 2>&1
-    rc=$?
-    echo $(($(date +%s) - begin)) > "$build/$name.time"
-    echo $rc > "$build/$name.rc"
-  ) &
-}
-
-# Exit status of a background step; a step that left none failed
+# Exit status of a step; a step that left none failed
 status_of() {
   local rc
   rc=$(cat "$build/$1.rc" 2> /dev/null)
@@ -54,7 +90,6 @@ done
 
 # One compiler cache for every Verilated build of the run, its counts
 # cleared. Without ccache every build compiles all of its C++.
-export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
 if command -v ccache > /dev/null 2>&1; then
   ccache --zero-stats > /dev/null 2>&1
 else
@@ -62,36 +97,26 @@ else
 fi
 
 # ----------------------------------------------------------------------------
-# Start every step
+# Every step under one job server
 # ----------------------------------------------------------------------------
-# The instrumented tests and the mutants each get a job server of one job
-# per core, and lint, elaboration and the proofs (light) start beside them.
-# The tests start with the top bench, whose build and cases are the longest
-# path. The instrumented benches are built in their own folder, as by make
+# The instrumented benches are built in their own folder, as by make
 # coverage, because a bench binary does not follow the build flags and one
-# left by a plain make test would be reused without coverage.
-cov_build=$(cd "$build" && pwd)/cov
-cov_dir=$cov_build/dat
+# left by a plain make test would be reused without coverage. The coverage
+# report starts when the tests end.
 rm -rf "$cov_dir"
 mkdir -p "$cov_dir"
-launch test env COVERAGE_DIR="$cov_dir" SEEDS="1 2" make --no-print-directory -j "$jobs" \
-  BUILD="$cov_build" JOBS="$jobs" VL_EXTRA_FLAGS="--coverage-line --coverage-user -DMDT_COVERAGE" test
-
-launch lint make --no-print-directory BUILD="$build" lint
-launch elab make --no-print-directory BUILD="$build" elab
-for target in formal-hst formal-sch formal-pil; do
-  launch "$target" make --no-print-directory BUILD="$build" "$target"
-done
-launch sdf_model python3 dv/model/sdf_fixed.py --selftest
-launch syn_report python3 dv/tests/syn_report_test.py
-launch runner python3 dv/tests/run_tests_test.py
-launch sta_selftest make --no-print-directory BUILD="$build" sta-selftest
-launch ram_check make --no-print-directory BUILD="$build" ram-check
-
-launch mutants env MUTANT_JOBS="$jobs" \
-  make --no-print-directory -j "$jobs" BUILD="$build" mutants
-
-wait
+rm -f "$build"/*.rc "$build"/*.time
+step_file="$build/check_steps.mk"
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all $(echo $steps)"
+  echo "all: $(echo $steps)"
+  echo "coverage: test"
+  for name in $steps; do
+    printf '%s:\n\t+@%s --step %s\n' "$name" "$0" "$name"
+  done
+} > "$step_file"
+make --no-print-directory -j "$jobs" -f "$step_file" all
 
 # ----------------------------------------------------------------------------
 # Results, in the order of the checks
@@ -139,8 +164,8 @@ grep -E '^SELFTEST FAIL' "$build/runner.out"
 tail -1 "$build/runner.out"
 record "test runner self-test" "$(status_of runner)"
 
-# Tests, counted one by one, with line and cover-point coverage and two
-# seeds of the random initial state per case
+# Tests, counted one by one, with line and cover-point coverage, seed 1 of
+# the random initial state and seed 2 as well for the CODED top-level cases
 rc=$(status_of test)
 grep -E '^(PASS|FAIL|XFAIL) ' "$build/test.out"
 tally=$(grep -E '^tests: [0-9]+ passed, [0-9]+ failed' "$build/test.out" | tail -1)
@@ -159,13 +184,8 @@ else
 fi
 
 # Coverage of the shipped RTL from the same runs
-begin=$(date +%s)
-make --no-print-directory BUILD="$build" COVERAGE_DIR="$cov_dir" COV_RESULTS="$cov_build/results" \
-  SEEDS="1 2" coverage-report > "$build/coverage.out" 2>&1
-rc=$?
-echo $(($(date +%s) - begin)) > "$build/coverage.time"
 grep -E '^(FAIL|total|mdt_|common|transforms|cover|Cases merged)' "$build/coverage.out" | head -60
-record "make coverage-report" $rc
+record "make coverage-report" "$(status_of coverage)"
 
 # Mutants of the units whose own tests pass
 rc=$(status_of mutants)
@@ -192,7 +212,7 @@ fi
 
 # Wall time of each step
 echo "wall time (s):" \
-  $(for name in lint elab ram_check formal-hst formal-sch formal-pil sdf_model syn_report sta_selftest runner test coverage mutants; do
+  $(for name in $steps; do
       printf '%s %s ' "$name" "$(cat "$build/$name.time" 2> /dev/null || echo '?')"
     done) "check $(($(date +%s) - start))"
 
