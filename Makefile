@@ -207,31 +207,41 @@ SEED_CASES         = $(filter-out $(CODED_TOP_CASES),$(TESTS))
 # Cases of make test and make test-<bench>, every case unless given
 TEST_LIST ?= $(TESTS)
 
-# Top-level cases by their time in the instrumented run of make check,
-# longest first, so that no long case starts at the end. A case missing
-# here runs after them.
-TOP_BY_TIME = top.long_random top.regs_map top.coded_mixed_2048 \
-              top.pulse_first_512 top.mode_switch top.pulse_first_2048 \
-              top.coded_stop_2048 top.pulse_first_2048_floor_off \
-              top.pulse_multi_512 top.pileup top.pulse_multi_2048 \
-              top.saturate_coded top.coded_512 top.coded_2048 \
-              top.coded_zs_512_multi top.dark_last_2048 \
-              top.coded_zs_256_multi top.coded_auto_512_first \
-              top.coded_auto_256_multi top.tdc_distinct_rate \
-              top.coded_zs_512_first top.reset_mid top.coded_zs_256_first \
-              top.coded_zs_2048_first top.coded_zs_2048_multi \
-              top.foreign_late_2048 top.coded_auto_2048_first \
-              top.coded_auto_1024_graded top.coded_zs_1024_multi \
+# Top-level cases by their estimated time in the instrumented run of make
+# check, longest first, so that no long case starts at the end. Both seeds
+# of a CODED case run in one job and count together. A case missing here
+# runs after them.
+TOP_BY_TIME = top.coded_mixed_2048 top.long_random top.coded_stop_2048 \
+              top.regs_map top.saturate_coded top.count_saturate \
+              top.coded_512 top.pulse_first_512 top.coded_2048 \
+              top.coded_zs_512_multi top.coded_zs_256_multi \
+              top.coded_auto_512_first top.pulse_first_2048 \
+              top.coded_auto_256_multi top.mode_switch \
+              top.coded_zs_256_first top.coded_zs_2048_first \
+              top.coded_zs_2048_multi top.coded_zs_512_first \
+              top.coded_auto_2048_first top.meet_prepare_first \
+              top.pulse_multi_512 top.coded_zs_1024_multi \
               top.coded_zs_1024_first top.coded_mask_2048_multi \
-              top.coded_switch_512 top.coded_auto_1024_multi \
-              top.tpl_busy_1024 top.rate_burst top.foreign_late_512 \
-              top.coded_mask_1024_first top.ring_full top.dark_tail_512 \
-              top.coded_first_used_512 top.coded_short top.dark_last_512 \
-              top.coded_mask_512_multi top.tdc_overflow \
-              top.coded_mask_256_first top.corners_first top.reset_traffic \
-              top.corners_multi top.stop top.axi_error top.no_template \
-              top.reset_first_cycle top.reset_alone top.shot_timeout \
-              top.regs_limits
+              top.coded_auto_1024_graded top.pileup top.regs_back_to_back \
+              top.coded_switch_512 top.pulse_first_2048_floor_off \
+              top.pulse_multi_2048 top.stat_saturate \
+              top.ring_write_frame_end top.meet_response \
+              top.coded_auto_1024_multi top.dark_last_2048 \
+              top.meet_template top.meet_prepare_next top.foreign_late_2048 \
+              top.tdc_distinct_rate top.reset_mid top.coded_mask_1024_first \
+              top.rate_burst top.coded_short top.tpl_one_channel_a \
+              top.tpl_one_channel_b top.coded_first_used_512 \
+              top.tpl_busy_1024 top.foreign_late_512 \
+              top.coded_mask_512_multi top.coded_mask_256_first \
+              top.frame_wrap top.ring_full top.stop_run_period \
+              top.axi_stall_long top.dark_tail_512 top.ring_base_4k \
+              top.chen_silent top.dark_last_512 top.corners_first \
+              top.corners_multi top.tdc_overflow top.stop top.tdc_lost_last \
+              top.no_template top.tpl_signext top.reset_traffic \
+              top.axi_error top.axi_decerr top.axi_exokay \
+              top.reset_first_cycle top.regs_spec top.ring_min \
+              top.shot_timeout top.reset_alone top.irq_causes \
+              top.shot_id_wrap top.regs_limits
 SLOW_CASES = $(TOP_BY_TIME) $(filter-out $(TOP_BY_TIME),$(filter top.%,$(TESTS))) \
              pk.random_sep pil.sweep pk.float dvself.float_model
 CASE_ORDER = $(filter $(TEST_LIST),$(SLOW_CASES)) $(filter-out $(SLOW_CASES),$(TEST_LIST))
