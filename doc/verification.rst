@@ -1935,18 +1935,30 @@ row is a one-line fault of the RTL, given by file, line, old text and new
 text, with the unit bench that must catch it. ``make mutants``
 (``scripts/mutants.sh``) applies each row to its own copy of the source
 tree, never to the product, builds the bench of the row's unit on the copy
-and runs its cases until one fails. Only the units of
-``dv/mutants/enabled_units.txt`` run, which are every unit with a row.
+and runs the row's cases of ``dv/mutants/cases.tsv`` in their order until
+one fails. Only the units of ``dv/mutants/enabled_units.txt`` run, which
+are every unit with a row.
+
+``dv/mutants/cases.tsv`` gives each row that runs the cases of its bench
+that kill it, shortest first. The lists were taken from the killing cases
+that ``make mutants`` recorded when every case of the bench ran, and
+section 8.5.3 gives the run that confirmed them. A row whose cases all
+pass on its copy is SURVIVED, so an edit of the RTL or of a case that
+leaves a row alive fails the check until the list or the case is changed.
+A row without a line, or with a case that is not a case of its bench, is
+ERROR.
 
 Each unit with a row to run also gets a baseline. Its bench is built on an
-unmutated copy and every case of its test target runs once, with the same
-seed as the mutant runs. The proofs, the baselines and the mutants share
-one job queue in this order, and every row is judged after the queue.
-Before its build a mutant waits until its unit's baseline bench has been
-built, for at most an hour. Its copy is still verilated from its own
-mutated source, and its compile takes every object whose C++ the fault
-leaves unchanged from the compiler cache (section 10). Neither the wait
-nor the cache changes a result. The following table gives the result of a
+unmutated copy, and every case that one of the unit's rows lists runs once,
+with the same seed as the mutant runs. The proofs, the baselines and the
+mutants form one queue, in this order, which ``scripts/mutants.sh`` writes
+as a make file, so that it joins the job server of ``make check`` (section
+10.1). A mutant starts after its unit's baseline has ended. Its copy is
+still verilated from its own mutated source, and its compile takes every
+object whose C++ the fault leaves unchanged from the compiler cache
+(section 10). Neither the order nor the cache changes a result. Every row
+is judged after the queue. ``MUTANT_UNITS`` replaces the enabled units for
+a run by hand of a few units. The following table gives the result of a
 row.
 
 ============ ===========================================================
@@ -1955,20 +1967,20 @@ Result       Condition
 KILLED       the first failing case is named, it failed by the testbench
              and not by the runner's wall-clock time-out, and it passed
              in the baseline
-SURVIVED     every case passes on the mutated copy
+SURVIVED     every case of the row passes on the mutated copy
 WAIVED       the row is marked equivalent and its equivalence proof
              passes (section 8.5.2)
-ERROR        the baseline of the unit failed or did not run, the copy's
-             line no longer holds the old text, the mutant does not
-             build, the test target failed without naming a case, the
+ERROR        the row lists no case of its bench, the baseline of the
+             unit failed or did not run, the copy's line no longer
+             holds the old text, the mutant does not build, the test
+             target failed without naming a case, the
              failing case did not pass in the baseline, the runner timed
              out, or the equivalence proof did not pass
 RETIRED      the row is kept in the table with its reason and never runs
 ============ ===========================================================
 
 A baseline that fails turns every row of its unit into ERROR, also a row
-whose mutant made a case fail, and mutants that have not started yet are
-skipped. ``make mutants`` fails when any row is SURVIVED or ERROR.
+whose mutant made a case fail, and its unit's mutants are not run. ``make mutants`` fails when any row is SURVIVED or ERROR.
 
 The runner stops a case at its wall-clock time-out (``TEST_TIMEOUT``,
 1,200 s) and reports it as ``FAIL`` with the word time-out, also when the
@@ -2095,8 +2107,9 @@ whose load varied. Of the 3,378 s of job time of the new run the baselines
 took 893 s, of which 758 s were bench builds, the 30 mutants 2,272 s and
 the proof of M16 213 s. The baselines therefore add about 40 % to the run
 time, and M17 and the proof of M16 about 10 %. Running only the killing
-cases in the baselines would save at most their 135 s of cases, so every
-case runs.
+cases in the baselines saves at most their 135 s of cases, and every case
+ran in the baselines until the check run had to fit two cores (section
+10.1).
 
 That run compiled every mutant's bench from scratch. The compiler cache was
 then measured with ``make mutants`` on one unit, in copies of the tree
@@ -2127,6 +2140,24 @@ the copy. With ``make bench-sdf`` and ``make bench-reg`` in two copies of
 the tree and one cache, the second copy compiled 1 of the 30 files of the
 sdf bench and none of the 28 files of the reg bench, whose compiler flags
 hold a path in the copy.
+
+The run of the cases of ``dv/mutants/cases.tsv`` alone (commit 6cad81b)
+was compared with the full run of the script of commit c58667e on seq, on
+a machine shared with layout runs and other
+simulations (load average 10 to 40 on 8 cores), with ``MUTANT_UNITS=seq
+make mutants -j 3 JOBS=3`` and without the compiler cache. The following
+table gives the two runs. Both gave the same kills (M04 by seq.timeout,
+M05 and M06 by seq.period). The bench builds take nearly all of the CPU
+time in both, so the saving on seq is small, and it is largest on pk,
+whose M33 ran 16 cases before its killer and whose baseline ran 34.
+
+=================== ======== ======== ======== ======== ===============
+Run                 Baseline Mutant   Wall (s) CPU (s)  Baseline build
+                    cases    cases                      and run (s)
+=================== ======== ======== ======== ======== ===============
+every case          11       8        215      138      33 and 2
+listed cases        2        3        90       130      19 and 0
+=================== ======== ======== ======== ======== ===============
 
 8.6 Check Liveness
 ------------------
@@ -2411,14 +2442,22 @@ make test-dvself                    self-test bench, every case
 make test-top                       every top-level case
 make run-top.<case>                 one top-level case
 make top-latency                    latency cases, largest latency per case
+make test TEST_LIST="<cases>"       the cases given, in the order of make test
+make check-seeds                    seed 2 of every case that make check runs
+                                    with seed 1 alone (section 10.1)
 =================================== ===========================================
 
 ``make test`` starts every case as soon as its bench is built, and the
 cases of the unit benches run while the top-level bench is built. The
-top-level cases are queued first, in decreasing order of their time with
-seeds 1 and 2 in the instrumented run of ``.ci/run`` on commit 1205d3a
-(``TOP_BY_TIME`` in the Makefile), so that no long case starts last. A
-top-level case that is not in that list is queued after the listed ones.
+top-level cases are queued first, in decreasing order of their estimated
+time in the test step of ``make check`` (``TOP_BY_TIME`` in the Makefile),
+so that no long case starts last. The seeds of a case run one after the
+other in one job, so a CODED case counts twice. The estimate keeps the
+order of the instrumented run of ``.ci/run`` on commit 1205d3a, which ran
+every case with seeds 1 and 2, with the CPU times of the tables of section
+6.1 where they are given. The cases added since that run are placed by
+the times of their tables, which were taken on a shared machine. A
+top-level case that is not in the list is queued after the listed ones.
 The order changes no result.
 
 Every bench is compiled through ccache when it is installed, and
@@ -2478,3 +2517,116 @@ part of ``make check``, runs the runner on a stand-in bench with a case for
 each of these outcomes, checks which coverage files the report takes and
 checks that every row of the list has a signature with a ``TEST FAILED``
 line.
+
+10.1 Check Run
+--------------
+
+``make check`` (``scripts/check_all.sh``) is the test command of CI, and
+``.ci/run`` calls it once it has installed the Python packages and ccache.
+It runs the steps of the following table, prints one line per check and
+the wall time of each step, and ends with the line ``N passed, N failed``.
+Every case, every mutant row and every other check counts once.
+
+================== ==========================================================
+Step               Runs
+================== ==========================================================
+test               every case in an instrumented build (section 8.1), with
+                   seed 1, and the CODED top-level cases with seeds 1 and 2
+coverage           ``make coverage-report`` on the files of the test step
+mutants            ``make mutants`` (section 8.5)
+formal-hst,        the three proofs of ``make formal``
+formal-sch,
+formal-pil
+lint, elab         ``make lint`` and ``make elab``
+ram_check          ``make ram-check``
+sta_selftest       ``make sta-selftest``
+sdf_model          self-check of the bit-exact transforms model
+syn_report         self-test of the synthesis area report
+runner             ``dv/tests/run_tests_test.py`` (section 10)
+================== ==========================================================
+
+The CODED top-level cases are those named ``coded_*`` and
+``saturate_coded`` (``CODED_TOP_CASES`` in the Makefile), 25 of the 78
+top-level cases. The test step therefore makes 312 case runs for the 287
+cases, where seeds 1 and 2 for every case made 574. ``make check-seeds``
+runs seed 2 of the other 262 cases on a plain build and ends with its own
+tally (``tests: N passed, N failed, N known failures``). It is not part of
+CI, because both seeds of every case do not fit the time of a CI run on
+two cores, and it must pass before every landing that changes RTL. A fault
+that only the random initial state of seed 2 shows (section 6.2) in a unit
+bench or in a top-level case that is not CODED is found by ``make
+check-seeds`` and not by CI. The coverage report takes the seeds of each
+case from the same Makefile variables and requires exactly their files
+(section 8.2).
+
+``scripts/check_all.sh`` writes the steps as a make file and runs it with
+one job per core (``JOBS``, by default ``nproc``, which gives 2 under
+``taskset -c 0,1``). Every make of a step joins that job server: the
+Verilator builds and cases of the test step, and the mutant queue with its
+bench builds and its proof. Verilator itself runs with ``-j JOBS`` threads
+outside the job server. The test step and the mutant step start first.
+The test step begins with the top-level bench build and the top-level
+cases, longest first (section 10), and builds and runs the unit benches
+beside them. The mutant queue begins with the proof of M16 and the
+baselines. The other steps start as jobs come free, and the coverage
+report starts when the test step ends. Each step writes its output to
+``<step>.out`` in the build folder.
+
+CI allows 100 minutes for ``.ci/run`` on two cores (``taskset -c 0,1``),
+and the aim is half an hour on eight. The run of commit 1e4b2ae, which ran
+every case with seeds 1 and 2 and every mutant against the cases of its
+bench up to the first failure, took 31 minutes on an otherwise idle 8-core
+machine. The run of commit c58667e took 53 minutes. Scaled to two cores
+these are about two and three and a half hours. The present scheme has
+not yet been timed as a whole. The following table gives the work of a
+check run before and after the change, counted from the Makefile, the
+mutant table and ``dv/mutants/cases.tsv``.
+
+============================== ============ ============
+Work                           Before       After
+============================== ============ ============
+Top-level case runs            156          103
+Unit and self-test case runs   418          209
+Case runs of the baselines     145          18
+Case runs of the mutants       67           30
+Instrumented bench builds      19           19
+Baseline and mutant builds     10 and 30    10 and 30
+Proofs                         3 and M16    3 and M16
+============================== ============ ============
+
+The mutant case runs before the change assume that every row was killed by
+the case that killed it in the run of commit a3955d6 (section 8.5.3) and
+count the cases of its bench up to that one.
+
+The following table gives the figures measured for the estimate. They were
+taken on a machine shared with three layout runs and other simulations
+(load average 10 to 43 on 8 cores), so the CPU time is the nearer figure
+for an idle machine, and even it is raised by the load.
+
+==================================== ============ ==========================
+Measurement                          Wall (s)     CPU (s)
+==================================== ============ ==========================
+instrumented top-level bench build,  443          514
+``-j 3``, no compiler cache
+top.long_random, top.regs_map,       1,200 each   168 each when the runner's
+top.coded_mixed_2048, instrumented,               time-out stopped them
+three at a time
+``make check`` with ``TEST_LIST`` of 2,006        about 610, every step
+4 cases and ``MUTANT_UNITS=seq``,                 with lint, elaboration
+``JOBS=3``, top bench already built               and the three proofs
+==================================== ============ ==========================
+
+The CPU time of a check run is estimated from these and from the CPU
+times of the tables of section 6.1. The top-level cases take about 3,300 s
+of CPU time for one seed of every case without coverage, so their runs
+drop from about 6,600 s to about 4,400 s, and more with coverage. The
+bench builds (about 2,200 s with the top-level bench), the mutant step
+(about 2,000 s with the compiler cache, of which the baseline builds are
+about 760 s and the proof of M16 at least 210 s), the unit cases and the
+other steps (about 600 s each) do not change much. That gives about
+10,700 s against about 14,300 s before, which on eight busy cores gives
+the 31 minutes measured on commit 1e4b2ae. On two busy cores this is about
+90 minutes, inside CI's 100 minutes with a small margin, and on eight
+cores about 25 minutes, where the top-level bench build and the longest
+top-level cases set the length. Both are estimates until ``taskset -c 0,1
+bash .ci/run`` and an 8-core run on a fresh clone have been timed.

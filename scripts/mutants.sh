@@ -406,11 +406,12 @@ run() {
   mkdir -p "$build/mutants"
   export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
 
-  # Retired rows are listed, not run; waived rows get their proof
   # MUTANT_UNITS replaces the enabled units, for a run of a few units by hand
   local units
   units=$(grep -v '^#' "$enabled" 2> /dev/null)
   [ -n "${MUTANT_UNITS:-}" ] && units=$(printf '%s\n' $MUTANT_UNITS)
+
+  # Retired rows are listed, not run; waived rows get their proof
   local retired=0 row unit status
   : > "$build/mutants/waived.tsv"
   : > "$build/mutants/selected.tsv"

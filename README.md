@@ -70,34 +70,32 @@ Test command: `make check`, which runs `make lint`, `make elab`, the three
 proofs of `make formal`, the self-check of the bit-exact transforms model,
 the self-tests of the synthesis area report, of the timing checks of `make
 sta` (`make sta-selftest`) and of the test runner's verdicts, `make
-ram-check`, every test case with two seeds of the random initial state and
-with line and cover-point coverage, `make coverage-report` and `make
-mutants`, and ends with a line `N passed, N failed`. `.ci/run` installs
-the Python packages and ccache and calls it.
+ram-check`, every test case with line and cover-point coverage, `make
+coverage-report` and `make mutants`, and ends with a line `N passed, N
+failed` and the wall time of each step. Every case runs with seed 1 of the
+random initial state, and the CODED top-level cases with seeds 1 and 2.
+`.ci/run` installs the Python packages and ccache and calls it. `make
+check-seeds` runs seed 2 of every other case, without coverage, and ends
+with its own tally. It is not part of CI and must pass before every
+landing that changes RTL.
 
-`make check` runs the instrumented tests and the mutants side by side, each
-with one job per core as `nproc` reports, next to lint, elaboration and the
-proofs. The top-level cases are queued longest first. Every Verilated
-bench is compiled through ccache with its cache in the build folder, so
-a mutant compiles little more than the C++ that its fault changes. On an
-otherwise idle 8-core machine, `.ci/run` on a fresh clone of
-commit 331ad69 took 26 minutes (1,550 s) and ended with 265 passed, 0
-failed. The aim is half an hour. The last run, on a fresh clone of commit 25bc109 (the scheduler change of
-commit 4190626 and the new cases), shared the machine with up to six
-layout runs at lower priority. It took 59 minutes (3,525 s) and ended with
-315 passed, 4 failed, the fourteen listed known failures reported with
-their matched failure lines and not counted. The four failures were line
-references that had not followed the scheduler change: the mutant rows
-M07, M08 and M09 (line changed since the draw) and the coverage report
-(an exclusion that matched no point, two more that matched moved lines).
-Commits 7b8513a and ecb2bdf move them. On that run's coverage files
-`make coverage-report` with the moved exclusions then passed, and
-`scripts/mutants.sh run` with only the scheduler enabled killed all three
-rows. `.ci/run` has not been run on a commit with both changes (known
-issue K14). The run of commit 9ac81ef took 48 minutes (2,907 s) and ended
-with 311 passed, 0 failed. The last run on an otherwise idle machine, on
-commit de7554b, took 32 minutes (1,925 s) and ended with 279 passed, 0
-failed.
+`make check` runs all of its steps under one job server with one job per
+core, as `nproc` reports, so that the Verilator builds, the test runner and
+the mutants together never run more jobs than there are cores. The top
+bench build and the longest top-level cases start first, and the mutant
+queue starts with the proof of the waived row and the baselines. Each
+mutant runs only its cases in `dv/mutants/cases.tsv`, and each baseline the
+cases that its unit's rows list. Every Verilated bench is compiled through
+ccache with its cache in the build folder, so a mutant compiles little more
+than the C++ that its fault changes. CI allows 100 minutes on two cores
+(`taskset -c 0,1 bash .ci/run`), and the aim is half an hour on eight.
+Before this scheme, when every case ran with seeds 1 and 2 and every mutant
+against all cases of its bench, `.ci/run` on a fresh clone of commit
+1e4b2ae took 31 minutes on an otherwise idle 8-core machine and ended with
+319 passed, 0 failed, the fourteen listed known failures reported with
+their matched failure lines and not counted, and the run of commit c58667e
+took 53 minutes. The present scheme has not been timed as a whole yet
+(Verification Plan, section 10.1, known issue K10).
 
 The following table lists the make targets.
 
@@ -105,9 +103,10 @@ The following table lists the make targets.
 |---|---|
 | `make lint` | Verilator -Wall and slang on the simulation build, slang on the synthesis build with the SRAM macro views |
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every unit and top-level case; `make test-<bench>` runs one bench; `SEEDS="1 2"` runs each case with several seeds |
+| `make test` | every unit and top-level case; `make test-<bench>` runs one bench; `SEEDS="1 2"` runs each case with several seeds, `TEST_LIST` runs the cases given |
+| `make check-seeds` | seed 2 of every case that `make check` runs with seed 1 alone, with its own tally (outside CI, before every landing that changes RTL) |
 | `make coverage` | every case built with Verilator line and user coverage, merged and reported per unit, the listed known failures included (they run to their end before they fail); the report names the cases merged and fails below 90 % of lines or branches, on a cover point not hit, or when a case that was run left no coverage file |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt`, each applied to a copy, after one run of each unit's cases on an unmutated copy; a kill needs a case that passed there; each copy is verilated from its own source, and its compile takes the objects that its fault leaves unchanged from the compiler cache |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt`, each applied to a copy and run against its cases in `dv/mutants/cases.tsv`, after one run of those cases on an unmutated copy; a kill needs a case that passed there; each copy is verilated from its own source, and its compile takes the objects that its fault leaves unchanged from the compiler cache |
 | `make formal` | SymbiYosys proofs of the increment merge, of buffer ownership and template reads, and of the pile-up saturation invariants (`make formal-hst`, `make formal-sch`, `make formal-pil`) |
 | `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
 | `make top-latency` | latency of every frame of the latency cases |
