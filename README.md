@@ -71,8 +71,8 @@ proofs of `make formal`, the self-check of the bit-exact transforms model,
 the self-tests of the synthesis area report, of the timing checks of `make
 sta` (`make sta-selftest`) and of the test runner's verdicts, `make
 ram-check`, every test case with line and cover-point coverage, `make
-coverage-report` and `make mutants`, and ends with a line `N passed, N
-failed` and the wall time of each step. Every case runs with seed 1 of the
+coverage-report` and `make mutants`, prints the wall time of each step and
+ends with a line `N passed, N failed`. Every case runs with seed 1 of the
 random initial state, and the CODED top-level cases with seeds 1 and 2.
 `.ci/run` installs the Python packages and ccache and calls it. `make
 check-seeds` runs seed 2 of every other case, without coverage, and ends
@@ -81,7 +81,7 @@ landing that changes RTL.
 
 `make check` runs all of its steps under one job server with one job per
 core, as `nproc` reports, so that the Verilator builds, the test runner and
-the mutants together never run more jobs than there are cores. The top
+the mutants share the cores instead of each taking all of them. The top
 bench build and the longest top-level cases start first, and the mutant
 queue starts with the proof of the waived row and the baselines. Each
 mutant runs only its cases in `dv/mutants/cases.tsv`, and each baseline the
@@ -90,11 +90,12 @@ ccache with its cache in the build folder, so a mutant compiles little more
 than the C++ that its fault changes. CI allows 100 minutes on two cores
 (`taskset -c 0,1 bash .ci/run`), and the aim is half an hour on eight.
 Before this scheme, when every case ran with seeds 1 and 2 and every mutant
-against all cases of its bench, `.ci/run` on a fresh clone of commit
+ran the cases of its bench up to the first failure, `.ci/run` on a fresh clone of commit
 1e4b2ae took 31 minutes on an otherwise idle 8-core machine and ended with
 319 passed, 0 failed, the fourteen listed known failures reported with
 their matched failure lines and not counted, and the run of commit c58667e
-took 53 minutes. The present scheme has not been timed as a whole yet
+took 53 minutes. The present scheme has not been timed as a whole yet. It
+is estimated at about 90 minutes on two cores and 25 minutes on eight
 (Verification Plan, section 10.1, known issue K10).
 
 The following table lists the make targets.
