@@ -2617,16 +2617,18 @@ three at a time
 ==================================== ============ ==========================
 
 The CPU time of a check run is estimated from these and from the CPU
-times of the tables of section 6.1. The top-level cases take about 3,300 s
-of CPU time for one seed of every case without coverage, so their runs
-drop from about 6,600 s to about 4,400 s, and more with coverage. The
-bench builds (about 2,200 s with the top-level bench), the mutant step
-(about 2,000 s with the compiler cache, of which the baseline builds are
-about 760 s and the proof of M16 at least 210 s), the unit cases and the
-other steps (about 600 s each) do not change much. That gives about
-10,700 s against about 14,300 s before, which on eight busy cores gives
-the 31 minutes measured on commit 1e4b2ae. On two busy cores this is about
-90 minutes, inside CI's 100 minutes with a small margin, and on eight
-cores about 25 minutes, where the top-level bench build and the longest
+times of the tables of section 6.1, with coverage taken to add a fifth to
+the time of a case. The top-level cases take about 3,300 s of CPU time for
+one seed of every case without coverage, so their runs drop from about
+7,900 s to about 5,300 s with coverage. The unit cases were not timed
+here. They are taken as about 600 s a seed, of which the baselines of
+section 8.5.3 give 135 s for ten benches. The bench builds (about 2,200 s with the top-level
+bench), the mutant step (about 2,000 s with the compiler cache, of which
+the baseline builds are about 760 s and the proof of M16 at least 210 s)
+and the other steps (about 600 s) change little. That gives about 10,700 s
+against about 14,100 s before, which on eight busy cores gives the 31
+minutes measured on commit 1e4b2ae. On two busy cores this is about 90
+minutes, inside CI's 100 minutes with a small margin, and on eight cores
+about 25 minutes, where the top-level bench build and the longest
 top-level cases set the length. Both are estimates until ``taskset -c 0,1
 bash .ci/run`` and an 8-core run on a fresh clone have been timed.
