@@ -2159,6 +2159,17 @@ every case          11       8        215      138      33 and 2
 listed cases        2        3        90       130      19 and 0
 =================== ======== ======== ======== ======== ===============
 
+The lists of the other units were confirmed on the same machine and
+commit with the compiler cache. ``MUTANT_UNITS="pk sdf tdc sch reg wr fir
+hst" make mutants -j 3 JOBS=3`` gave 24 killed, 0 survived and 3 retired in
+1,992 s wall and 875 s CPU, every row by the case that ``cases.tsv`` lists
+for it and every baseline passing. Its baselines built in 216 to 719 s,
+and its mutants in 28 to 63 s, apart from the three sdf mutants (203 to
+290 s) and M11 (252 s). A run of every unit, stopped after its baselines
+to add the compiler cache, had passed the baselines of pil (pil.sweep),
+pk, sdf, tdc and seq and proved M16 in 2,233 s. The pil rows M17, M31 and
+M32 have not run with their list.
+
 8.6 Check Liveness
 ------------------
 
