@@ -1763,8 +1763,11 @@ before its ``$fatal``. The report merges the files of the cases that passed
 and of the listed known failures whose result is ``XFAIL``, which the
 runner gives only when the case matched its signature with every seed
 (section 10). The result file of such a case holds the line ``signature
-matched, seeds 1 2``, and the report requires it for exactly the seeds it
-merges. The files of a ``FAIL`` are not merged, even when the case is listed
+matched, seeds 1 2`` (``seeds 1`` for a case that ran with seed 1 alone),
+and the report requires it for exactly the seeds of the case. In ``make
+check`` these are seed 1, and seeds 1 and 2 for the CODED top-level cases
+(``--extra-seeds`` and ``--extra-seed-cases`` of the report, section
+10.1). The files of a ``FAIL`` are not merged, even when the case is listed
 and reached its end, and the report names the case as not merged and fails.
 A case that stops before its end writes no file, and a case that passed or
 matched its signature without a file for one of its seeds fails the
