@@ -580,6 +580,15 @@ Offset    Name              Access Reset        Legal values and meaning
 0x190     STAT_REC_DROP     RO     0            records dropped
 0x194     STAT_AXI_ERR      RO     0            non-OKAY write responses
 0x198     STAT_SHOT_TMO     RO     0            shot timeouts
+0x1A0     SNAP_DROP         RO     0            STAT_DROP at the last CLR_STAT
+0x1A4     SNAP_STALL        RO     0            STAT_STALL at the last CLR_STAT
+0x1A8     SNAP_SAT          RO     0            STAT_SAT at the last CLR_STAT
+0x1AC     SNAP_FRAMES       RO     0            STAT_FRAMES at the last CLR_STAT
+0x1B0     SNAP_REC_DROP     RO     0            STAT_REC_DROP at the last
+                                                CLR_STAT
+0x1B4     SNAP_AXI_ERR      RO     0            STAT_AXI_ERR at the last CLR_STAT
+0x1B8     SNAP_SHOT_TMO     RO     0            STAT_SHOT_TMO at the last
+                                                CLR_STAT
 0x200+4c  CH_RATE[c]        RO     0            bits 15:0 accepted, 31:16 dropped
                                                 events of channel c in the last
                                                 completed frame, saturating
@@ -588,8 +597,9 @@ Offset    Name              Access Reset        Legal values and meaning
                                                 frame, saturating
 ========= ================= ====== ============ ==================================
 
-The statistics STAT_* are 32-bit and saturate at 2^32 - 1. CLR_STAT clears
-them.
+The statistics STAT_* and their snapshots SNAP_* are 32-bit and saturate at
+2^32 - 1. CLR_STAT copies every STAT_* counter into its SNAP_* register and
+clears it (section 10.4).
 
 A register whose value is illegal for a field width (for example CFG_GATE
 bits 31:16) is illegal when any of the unused bits is set, except for
@@ -675,6 +685,89 @@ maxima of section 9.2 are then chosen among them. Against a 0 and A
 template of the same code the zero-sum template doubles W2, so the sigma
 term is sqrt(2) times larger for the same main return.
 
+10.4 Statistics
+---------------
+
+The statistics count events from reset. CLR_STAT copies every STAT_*
+counter into its SNAP_* register and clears the counter in one cycle, so an
+event is either in the snapshot or counted after the clear, never in both and
+never lost. The copy takes the count including every event that the
+counter has taken but not yet added, and it saturates like the counter.
+Firmware reads and clears by writing CLR_STAT and then reading the SNAP_*
+registers, and every transfer after the CLR_STAT returns the new
+snapshots. The snapshots hold until the next CLR_STAT, and the STAT_*
+registers keep reading the live count without side effects. A snapshot was
+chosen over a clear on read because a read then never changes state (a
+debug read or a retried transfer loses nothing) and because every counter
+is taken on the same edge, so the snapshots form one consistent set. Over
+any sequence of CLR_STAT commands the sum of the SNAP_* values read after
+each of them, plus the live count, equals the events since reset, as long
+as no counter saturates.
+
+Edges are numbered as the ports see them. A port value is seen on edge n
+when it is present at rising edge n of ``clk``. An APB access phase ends on
+edge A when PSEL, PENABLE and PREADY are seen high on edge A, and a write
+takes effect on that edge. A read whose access phase ends on edge R returns
+the value a register holds after edge R - 2, because the read data is taken
+in the setup phase. This holds for IRQ_STATUS, the STAT_* and SNAP_*
+registers, CH_RATE, CH_OOG, RING_TAIL, RING_HEAD and the BUSY and TPL_JOB
+bits of STATUS. STATUS.RUNNING and a RING_HEAD read right after a RING_BASE
+or RING_SIZE write follow the rules of the Control datasheet.
+
+The following table gives for each counter the event at the ports that it
+counts, seen on edge E, and the offset d. An event counts after a CLR_STAT
+whose access phase ends on edge A exactly when E >= A + d, and is in the
+snapshot of that CLR_STAT otherwise. The counter itself changes on edge
+E - d + 1, so a read of it ending on edge R shows the event when
+E - d + 3 <= R. Where a counter has an interrupt cause, the cause is raised
+in IRQ_STATUS on edge E - d (section 12.1).
+
+============== ============================================================ ======
+Counter        Counted event and its edge E                                 d
+============== ============================================================ ======
+STAT_DROP      ``tdc_valid`` of an event lost on a full FIFO (section 5.2)  -4
+STAT_STALL     F - H, where F is the edge on which the first ``laser_fire``  0
+               of the held frame is seen and H is the stall field of its
+               frame record (below 65,535)
+STAT_SAT       a histogram bin read at 4,095, not seen at the ports (below) --
+STAT_FRAMES    the B handshake (``m_axi_bvalid`` and ``m_axi_bready``) of   -1
+               the burst that holds a frame record
+STAT_REC_DROP  a dropped record, not seen at the ports (below)              0
+STAT_AXI_ERR   the B handshake of a response other than OKAY                -1
+STAT_SHOT_TMO  ``laser_fire`` of the shot that times out                    -1024
+============== ============================================================ ======
+
+Several TDC events lost in one cycle on different channels count on the
+same edge. A held frame that a STOP cancels before its first fire has still
+counted in STAT_STALL, on an edge that is not seen at the ports. A dropped record is seen only through its counter and its cause.
+Its edge E is the edge on which REC_DROP is raised (d = 0), and with
+REC_DROP enabled and clear, ``irq`` is seen high from edge E + 2. Records
+dropped in the same cycle raise and count on consecutive edges, one per
+edge, starting with the first.
+
+The saturated bins of a frame are counted while its histograms are read,
+after the frame's close edge Z and before the AW handshake of its frame
+record. A CLR_STAT whose access phase ends on edge Z or earlier leaves every
+one of them to be counted after the clear, and one that ends on the edge of
+that AW handshake or later puts every one of them in the snapshot. For a
+CLR_STAT in between, the split is free, and the snapshot's share and the
+count after the clear add up to the frame record's saturated field (below
+65,535).
+
+The close edge Z of a frame is the latest, over the frame's enabled
+channels, of the edge on which the channel's last shot closes: the edge on
+which its ``tdc_last`` for that shot is seen, or the gate end F + K of
+section 5.3 if that is earlier, where F is the edge on which the shot's
+``laser_fire`` is seen.
+
+CH_RATE and CH_OOG are not counters of this kind. CLR_STAT leaves them
+unchanged and they have no snapshot. Both halves of CH_RATE and CH_OOG of
+every channel are replaced together on edge Z + 3 of each frame by the
+counts of that frame, so a read ending on edge R returns the frame closed
+on edge Z when Z + 5 <= R and the previous frame otherwise. The values of a
+frame can therefore be read up to edge Z' + 4, where Z' is the close edge
+of the next frame.
+
 11 Interrupts
 =============
 
@@ -704,22 +797,70 @@ at which the two requests are seen.
 12.1 Registers and statistics
 -----------------------------
 
-The following table gives the requests that meet on a register.
+Edges and read timing are those of section 10.4. A is the edge on which the
+access phase of the firmware's write ends. The following table gives the
+requests that meet on a register.
 
 ======================================= =====================================
 Requests                                Outcome
 ======================================= =====================================
-W1C write of IRQ_STATUS and a new cause the cause stays set
-of the same bit
-CLR_STAT and a counter increment        the counter reads 0 afterwards (the
-                                        increment is lost)
-RING_TAIL write and a RING_HEAD update  both take effect; the ring-full check
-                                        uses the new tail from the next cycle
-LOAD_TPL and a running template job     PSLVERR, nothing changes; the job
+W1C write of IRQ_STATUS (edge A) and a  the bit is set after edge A exactly
+cause of the same bit raised on edge S  when S >= A, so a cause raised on
+(table below)                           edge A stays set
+CLR_STAT (edge A) and a counter event   the event counts after the clear
+(edge E)                                exactly when E >= A + d (section
+                                        10.4), and is in the snapshot
+                                        otherwise
+RING_TAIL write (edge A) and a          both take effect: RING_HEAD moves on
+RING_HEAD update by a write response    edge B, RING_TAIL holds the written
+(B handshake on edge B)                 value after edge A
+RING_TAIL write (edge A) and the ring-  a ring-full check on edge A + 1 or
+full check of a record                  later uses the written tail, one on
+                                        an earlier edge the old tail
+LOAD_TPL (edge A) and a running         refused with PSLVERR when
+template job or scan                    STATUS.TPL_JOB is high after edge
+                                        A - 1; nothing changes and the job
                                         reads the old committed buffer
-LOAD_TPL before a job starts            the job reads the new committed
-                                        buffer and the spectrum is stale again
+LOAD_TPL (edge A) and a template job    the LOAD_TPL is taken and the job,
+not yet started                         which waits for the scan, reads the
+                                        new committed buffer; the spectra
+                                        are stale again after it
 ======================================= =====================================
+
+A W1C write and a CMD write of CLR_STAT alone are never refused, and their
+rows have no window in which the order is free. When a cause is raised on
+edge S and enabled, ``irq`` is seen high from edge S + 2. After a W1C write on edge A
+that clears the last enabled pending bit, ``irq`` is seen low from edge
+A + 2 unless a cause is raised on edge A.
+
+The following table gives the edge S on which each cause is raised. B is
+the edge of the B handshake, V the edge on which ``tdc_valid`` of the lost
+event is seen, F the edge on which ``laser_fire`` of the shot is seen, and P
+the edge of the frame preparation. When STATUS.BUSY is low before a
+preparation, the preparation sets it on edge P, so a STATUS read ending on
+edge R shows BUSY high when P + 2 <= R.
+
+============ ============================================================ =========
+Cause        Event                                                        S
+============ ============================================================ =========
+FRAME_DONE   response to the burst that holds a frame record              B + 1
+TDC_DROP     event lost on a full FIFO                                    V + 4
+SHOT_TMO     shot closed by its timeout                                   F + 1024
+NO_TPL       CODED frame prepared without a valid template                P + 1
+REC_DROP     dropped record (section 10.4)                                E
+AXI_ERR      response other than OKAY                                     B + 1
+============ ============================================================ =========
+
+The ring-full check of a record is made when the record is at the head of
+the record FIFO, which is not seen at the ports. For a record that reaches
+the head within a few cycles of a RING_TAIL write that frees a slot,
+whether it is written or dropped is therefore free. It is never both, and a
+dropped one is counted as in section 8. A STATUS read ending on edge R
+returns TPL_JOB as it is after edge R - 2. An accepted LOAD_TPL on edge A
+sets TPL_VALID and TPL_JOB (the scan) after edge A. A CODED frame prepared
+on edge A + 1 or later sees the new TPL_VALID, one prepared on edge A + 2 or
+later sees the spectra stale, and every template job that starts after
+edge A reads the new committed buffer.
 
 12.2 Frames and records
 -----------------------
