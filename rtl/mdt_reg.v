@@ -202,6 +202,7 @@ module mdt_reg (
   reg reg_scan_busy;
 
   wire [STAT_NUM*STAT_W-1:0] reg_stat_value;
+  wire [STAT_NUM*STAT_W-1:0] reg_stat_snap;
 
   // --------------------------------------------------------------------------
   // APB phases
@@ -310,6 +311,12 @@ module mdt_reg (
       dec_defined   = (reg_stat_idx < STAT_NUM);
       if (reg_stat_idx < STAT_NUM) begin
         dec_rdata = reg_stat_value[reg_stat_idx*STAT_W+:STAT_W];
+      end
+    end else if (paddr[11:5] == MDT_ADDR_SNAP_DROP[11:5]) begin
+      dec_read_only = 1'b1;
+      dec_defined   = (reg_stat_idx < STAT_NUM);
+      if (reg_stat_idx < STAT_NUM) begin
+        dec_rdata = reg_stat_snap[reg_stat_idx*STAT_W+:STAT_W];
       end
     end else begin
       case (paddr)
@@ -839,7 +846,8 @@ module mdt_reg (
       .wr_rec_drop     (wr_rec_drop),
       .wr_axi_err      (wr_axi_err),
       .seq_shot_timeout(seq_shot_timeout),
-      .stat_value      (reg_stat_value)
+      .stat_value      (reg_stat_value),
+      .stat_snap       (reg_stat_snap)
   );
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// mdt_reg_stat.v : saturating statistics counters
+// mdt_reg_stat.v : saturating statistics counters and snapshots
 // ============================================================================
 
 module mdt_reg_stat (
@@ -13,7 +13,8 @@ module mdt_reg_stat (
     wr_rec_drop,
     wr_axi_err,
     seq_shot_timeout,
-    stat_value
+    stat_value,
+    stat_snap
 );
 
   `include "mdt_defs.vh"
@@ -48,6 +49,7 @@ module mdt_reg_stat (
   input wire wr_axi_err;
   input wire seq_shot_timeout;
   output wire [STAT_NUM*STAT_W-1:0] stat_value;
+  output wire [STAT_NUM*STAT_W-1:0] stat_snap;
 
   // --------------------------------------------------------------------------
   // Increments
@@ -80,32 +82,43 @@ module mdt_reg_stat (
   assign stat_inc[IDX_TMO*INC_W+:INC_W]    = {{(INC_W - 1) {1'b0}}, seq_shot_timeout};
 
   // --------------------------------------------------------------------------
-  // Counters
+  // Counters and snapshots
   // --------------------------------------------------------------------------
   // The increment is registered before the add to keep the popcount out of
-  // the 32-bit carry path. A clear also empties that stage, so an increment
-  // in the cycle of the clear is lost and the counter reads 0 afterwards.
+  // the 32-bit carry path. A clear takes the snapshot from the saturated sum
+  // that the counter would have loaded and leaves the increment stage
+  // running, so an event in flight lands on one side of the clear only.
   genvar idx;
   generate
     for (idx = 0; idx < STAT_NUM; idx = idx + 1) begin : g_stat
       reg [INC_W-1:0] stat_inc_s1;
       reg [STAT_W-1:0] stat_count;
+      reg [STAT_W-1:0] stat_copy;
       wire [STAT_W:0] stat_sum = {1'b0, stat_count} + {{(STAT_W + 1 - INC_W) {1'b0}}, stat_inc_s1};
+      wire [STAT_W-1:0] stat_next = stat_sum[STAT_W] ? {STAT_W{1'b1}} : stat_sum[STAT_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           stat_inc_s1 <= {INC_W{1'b0}};
-          stat_count  <= {STAT_W{1'b0}};
-        end else if (stat_clear) begin
-          stat_inc_s1 <= {INC_W{1'b0}};
-          stat_count  <= {STAT_W{1'b0}};
         end else begin
           stat_inc_s1 <= stat_inc[idx*INC_W+:INC_W];
-          stat_count  <= stat_sum[STAT_W] ? {STAT_W{1'b1}} : stat_sum[STAT_W-1:0];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stat_count <= {STAT_W{1'b0}};
+          stat_copy  <= {STAT_W{1'b0}};
+        end else if (stat_clear) begin
+          stat_count <= {STAT_W{1'b0}};
+          stat_copy  <= stat_next;
+        end else begin
+          stat_count <= stat_next;
         end
       end
 
       assign stat_value[idx*STAT_W+:STAT_W] = stat_count;
+      assign stat_snap[idx*STAT_W+:STAT_W]  = stat_copy;
     end
   endgenerate
 

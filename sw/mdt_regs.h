@@ -47,6 +47,13 @@
 #define MDT_STAT_REC_DROP     0x190u
 #define MDT_STAT_AXI_ERR      0x194u
 #define MDT_STAT_SHOT_TMO     0x198u
+#define MDT_SNAP_DROP         0x1A0u
+#define MDT_SNAP_STALL        0x1A4u
+#define MDT_SNAP_SAT          0x1A8u
+#define MDT_SNAP_FRAMES       0x1ACu
+#define MDT_SNAP_REC_DROP     0x1B0u
+#define MDT_SNAP_AXI_ERR      0x1B4u
+#define MDT_SNAP_SHOT_TMO     0x1B8u
 #define MDT_CH_RATE(c)        (0x200u + 4u * (uint32_t)(c))
 #define MDT_CH_OOG(c)         (0x240u + 4u * (uint32_t)(c))
 

@@ -219,6 +219,13 @@ localparam MDT_ADDR_STAT_FRAMES = 12'h18C;
 localparam MDT_ADDR_STAT_RDROP  = 12'h190;
 localparam MDT_ADDR_STAT_AXIERR = 12'h194;
 localparam MDT_ADDR_STAT_TMO    = 12'h198;
+localparam MDT_ADDR_SNAP_DROP   = 12'h1A0;
+localparam MDT_ADDR_SNAP_STALL  = 12'h1A4;
+localparam MDT_ADDR_SNAP_SAT    = 12'h1A8;
+localparam MDT_ADDR_SNAP_FRAMES = 12'h1AC;
+localparam MDT_ADDR_SNAP_RDROP  = 12'h1B0;
+localparam MDT_ADDR_SNAP_AXIERR = 12'h1B4;
+localparam MDT_ADDR_SNAP_TMO    = 12'h1B8;
 localparam MDT_ADDR_CH_RATE     = 12'h200;
 localparam MDT_ADDR_CH_OOG      = 12'h240;
 

@@ -169,6 +169,7 @@ module tb_reg #(
   logic [31:0] m_rw[int];
   logic [5:0] m_irq;
   logic [31:0] m_stat[STAT_NUM];
+  logic [31:0] m_snap[STAT_NUM];
   logic m_tpl_valid;
   logic [7:0] m_tpl_index;
   logic [15:0] m_tpl_buf[2][256];
@@ -208,6 +209,7 @@ module tb_reg #(
     if (a[1:0] != 2'b00) return K_UNDEF;
     if (a >= MDT_ADDR_FIR_COEF && a < MDT_ADDR_FIR_COEF + 12'h040) return K_RW;
     if (a >= MDT_ADDR_STAT_DROP && a <= MDT_ADDR_STAT_TMO) return K_RO;
+    if (a >= MDT_ADDR_SNAP_DROP && a <= MDT_ADDR_SNAP_TMO) return K_RO;
     if (a >= MDT_ADDR_CH_RATE && a < MDT_ADDR_CH_OOG + 12'h040) return K_RO;
     case (a)
       MDT_ADDR_ID, MDT_ADDR_STATUS, MDT_ADDR_RING_HEAD: return K_RO;
@@ -296,6 +298,7 @@ module tb_reg #(
     if (a == MDT_ADDR_STATUS) return m_status();
     if (a == MDT_ADDR_RING_HEAD) return {16'd0, m_ring_head()};
     if (a >= MDT_ADDR_STAT_DROP && a <= MDT_ADDR_STAT_TMO) return m_stat[(a-MDT_ADDR_STAT_DROP)/4];
+    if (a >= MDT_ADDR_SNAP_DROP && a <= MDT_ADDR_SNAP_TMO) return m_snap[(a-MDT_ADDR_SNAP_DROP)/4];
     c = (a - MDT_ADDR_CH_RATE) / 4;
     if (a < MDT_ADDR_CH_OOG) return tdc_rate[c*MDT_RATE_W+:32];
     c = (a - MDT_ADDR_CH_OOG) / 4;
@@ -362,10 +365,23 @@ module tb_reg #(
     return s[32] ? 32'hFFFF_FFFF : s[31:0];
   endfunction
 
+  function automatic int m_stat_inputs(input int index);
+    case (index)
+      0: return $countones(tdc_drop);
+      1: return int'(seq_stall);
+      2: return $countones(hst_sat_inc);
+      3: return int'(wr_frame_done);
+      4: return int'(wr_rec_drop);
+      5: return int'(wr_axi_err);
+      default: return int'(seq_shot_timeout);
+    endcase
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_irq <= '0;
       for (int i = 0; i < STAT_NUM; i++) m_stat[i] <= '0;
+      for (int i = 0; i < STAT_NUM; i++) m_snap[i] <= '0;
       m_scan_left <= 0;
       m_stats_known <= 1'b0;
       m_tmax <= '0;
@@ -382,18 +398,15 @@ module tb_reg #(
       m_irq <= (m_irq & ~m_irq_clr_now) | {
         wr_axi_err, wr_rec_drop, sch_no_template, seq_shot_timeout, |tdc_drop, wr_frame_done
       };
+      // The clear copies what was counted before its edge, and the inputs
+      // of the clear edge count after it
       if (m_stat_clr_now) begin
-        for (int i = 0; i < STAT_NUM; i++) m_stat[i] <= '0;
+        for (int i = 0; i < STAT_NUM; i++) m_snap[i] <= m_stat[i];
+        for (int i = 0; i < STAT_NUM; i++) m_stat[i] <= sat_add(32'd0, m_stat_inputs(i));
       end else if (m_stat_preset_en != 0) begin
         for (int i = 0; i < STAT_NUM; i++) if (m_stat_preset_en[i]) m_stat[i] <= m_stat_preset[i];
       end else begin
-        m_stat[0] <= sat_add(m_stat[0], $countones(tdc_drop));
-        m_stat[1] <= sat_add(m_stat[1], int'(seq_stall));
-        m_stat[2] <= sat_add(m_stat[2], $countones(hst_sat_inc));
-        m_stat[3] <= sat_add(m_stat[3], int'(wr_frame_done));
-        m_stat[4] <= sat_add(m_stat[4], int'(wr_rec_drop));
-        m_stat[5] <= sat_add(m_stat[5], int'(wr_axi_err));
-        m_stat[6] <= sat_add(m_stat[6], int'(seq_shot_timeout));
+        for (int i = 0; i < STAT_NUM; i++) m_stat[i] <= sat_add(m_stat[i], m_stat_inputs(i));
       end
     end
   end
@@ -923,8 +936,21 @@ module tb_reg #(
     if (d != 5 * 16 + 2) fail("STAT_DROP does not add up the drops of a cycle");
     rd(MDT_ADDR_STAT_SAT, d);
     if (d != 5 * 2 + 1) fail("STAT_SAT does not add up both lanes");
-    // CLR_STAT with an increment of every counter in the access cycle
+    // CLR_STAT with an increment of every counter in the access cycle: the
+    // snapshots take the counts before it and the increments count after
     for (int w = 0; w < 7; w++) pulse_at_access(w, 16'hFFFF);
+    wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_CLR_STAT);
+    idle(3);
+    for (int i = 0; i < STAT_NUM; i++) begin
+      rd_check(12'(MDT_ADDR_STAT_DROP + 4 * i));
+      rd_check(12'(MDT_ADDR_SNAP_DROP + 4 * i));
+    end
+    rd(MDT_ADDR_SNAP_DROP, d);
+    if (d != 5 * 16 + 2) fail($sformatf("SNAP_DROP reads %0d after CLR_STAT", d));
+    rd(MDT_ADDR_STAT_DROP, d);
+    if (d != 16) fail($sformatf("STAT_DROP reads %0d after CLR_STAT, 16 expected", d));
+    rd(MDT_ADDR_STAT_STALL, d);
+    if (d != 1) fail($sformatf("STAT_STALL reads %0d after CLR_STAT, 1 expected", d));
     wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_CLR_STAT);
     idle(3);
     for (int i = 0; i < STAT_NUM; i++) begin
@@ -1761,6 +1787,13 @@ module tb_reg #(
         MDT_ADDR_STAT_RDROP,
         MDT_ADDR_STAT_AXIERR,
         MDT_ADDR_STAT_TMO,
+        MDT_ADDR_SNAP_DROP,
+        MDT_ADDR_SNAP_STALL,
+        MDT_ADDR_SNAP_SAT,
+        MDT_ADDR_SNAP_FRAMES,
+        MDT_ADDR_SNAP_RDROP,
+        MDT_ADDR_SNAP_AXIERR,
+        MDT_ADDR_SNAP_TMO,
         MDT_ADDR_CH_RATE,
         MDT_ADDR_CH_RATE + 60,
         MDT_ADDR_CH_OOG,
