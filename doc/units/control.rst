@@ -18,7 +18,7 @@ software.
 
 ``mdt_reg`` is split into ``mdt_reg`` (APB decode, settings, template
 buffers and their scan, commands, interrupt) and ``mdt_reg_stat``
-(statistics counters).
+(statistics counters and their snapshots).
 ``mdt_wr`` is one module.
 
 2 mdt_reg
@@ -221,10 +221,35 @@ STAT_SHOT_TMO    0x198      ``seq_shot_timeout``
 ================ ========== =================================================
 
 The increment is registered before the 32-bit saturating add, so a counter
-shows an event two cycles after its input pulse. CLR_STAT clears the
-counter and the registered increment at the end of its access phase, so an
-increment presented in that cycle is lost and the counter reads 0. CH_RATE
-and CH_OOG are read directly from ``tdc_rate``.
+shows an event two cycles after its input pulse. At the edge that ends the
+access phase of CLR_STAT every counter loads 0 and its SNAP_* register
+(0x1A0 to 0x1B8, same order) loads the saturated sum the counter would
+have taken at that edge, which includes the registered increment. The
+increment stage is not cleared, so an input pulse in the access cycle is
+added after the clear. Each input pulse therefore ends up in exactly one of
+the snapshot and the new count, which gives the offsets of the Interface
+Specification, section 10.4, from the latency of each unit's pulse behind
+its port event. CH_RATE and CH_OOG are read directly from ``tdc_rate`` and
+are not touched by CLR_STAT.
+
+The following table gives the input edge of each counter's pulse behind the
+port event of the Interface Specification, section 10.4. An input pulse
+seen by ``mdt_reg_stat`` on edge X counts after a CLR_STAT whose access
+phase ends on edge A exactly when X >= A.
+
+================ ============================================================
+Register         Input edge X
+================ ============================================================
+STAT_DROP        tdc_valid edge + 4 (three stages and the drop flop of
+                 ``mdt_tdc_chan``)
+STAT_STALL       first held cycle + 1 (``seq_stall`` flop), which is the
+                 first fire edge less the held cycles
+STAT_SAT         readout of the bin in ``mdt_hst_rd`` + 1
+STAT_FRAMES      B handshake + 1 (``wr_frame_done`` flop)
+STAT_REC_DROP    drop decision + 1, one pulse per edge for several drops
+STAT_AXI_ERR     B handshake + 1 (``wr_axi_err`` flop)
+STAT_SHOT_TMO    fire edge + 1024 (``seq_timer`` end and the timeout flop)
+================ ============================================================
 
 3 mdt_wr
 ========
@@ -340,8 +365,9 @@ pstrb           random byte strobes on every RW register, PSTRB = 0,
 w1c             every cause sets its bit and ``irq``, W1C with the same
                 cause in the access cycle, W1C of other bits
 stat            every counter, 16 drops in one cycle, CLR_STAT with an
-                increment of every counter in the access cycle, increment
-                one cycle later, saturation, CH_RATE and CH_OOG
+                increment of every counter in the access cycle (counted
+                after the clear, the snapshots hold the counts before it),
+                increment one cycle later, saturation, CH_RATE and CH_OOG
 cmd             command pulses, RUN with STOP refused, ``reg_cfg`` image
 tpl             staging writes with wrap, LOAD_TPL, committed reads on
                 consecutive cycles and with random gaps during staging
@@ -410,7 +436,10 @@ read in the same cycle, that LOAD_TPL is never taken during either, that
 ``reg_tpl_scan`` is high in every LOAD_TPL access phase, that
 ``reg_tpl_rd_data`` changes only two cycles after a read, and
 that the settings never hold CFG_PK_SEP above 63 or CFG_TDC_LAT above
-184.
+184. For every statistics counter it asserts that the snapshot changes
+only at a CLR_STAT and then holds the saturated sum of the count and the
+increment in flight, that the counter reads 0 after the clear, and that
+the first count after it is the increment taken on the clear edge.
 
 The following table lists the writer bench cases. Its AXI4 slave memory
 stalls AW and W at random, delays responses at random and can answer
