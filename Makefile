@@ -179,7 +179,7 @@ $(BUILD)/$(1)/V$$($(1)_TOP): $$($(1)_SRCS) $$(wildcard $(RTL_INC)/*.vh) $$($(1)_
 bench-$(1): $(BUILD)/$(1)/V$$($(1)_TOP)
 
 test-$(1): bench-$(1)
-	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $$(filter $(1).%,$(TEST_LIST))
+	@scripts/run_tests.sh $(BUILD) "$(KNOWN_FAILURES)" $$(filter $(1).%,$$(TEST_LIST))
 endef
 
 $(foreach b,$(BENCHES),$(eval $(call BENCH_RULES,$(b))))
