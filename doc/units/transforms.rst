@@ -640,6 +640,73 @@ gain g of the chain             equal to the plan of the Interface
                                 Specification in every run
 =============================== =============================================
 
+7.2 Grid step
+-------------
+
+In a MULTI_EVENT frame every corrected value is 16 h with an integer count
+h, so the exact correlation of a CODED channel is a multiple of 16 2^z,
+where 2^z is the largest power of two that divides every template sample.
+The lane output approximates 2^g times that correlation, so its exact
+values lie on a grid of Q = 2^(g + 4 + z) output LSB. Rounding every
+sample to the nearest multiple of Q would recover the exact values, and
+with them the exact ties of codes with chips of one height, wherever the
+error of a sample stays below Q / 2. The peak unit does not round, for the
+reasons below.
+
+A grid step Q_min fixed per size would have to lie above twice the largest
+bound B of section 7.1 over every plan the hardware can run at that size.
+``make chain-bound`` searches those plans. It takes every data job of a
+MULTI_EVENT frame (S = 16 A with A = 1 to 2^23 - 1 and M = 65,535) and
+every template job (M_t = TMAX 2^e_t for each template shift a 16-bit
+sample can take, S_t from M_t to 256 M_t, and T_pk from M_t / 2^H_t to
+sqrt(2) S_t / 2^H_t) on a grid of two points per octave, together with
+the tops of the forward buckets, where B is largest. It works out the AUTO
+plan of each pair and takes the signal powers at the largest the bounds
+allow. A grid of eight points per octave, run once at 256 and 2,048 points
+outside the make target, gave the same worst plans. The following table
+gives the result, which ``make chain-bound`` checks against the values
+stated here.
+
+======= ============ =========================================== ========
+N       worst B      plan (data A, template)                     Q_min
+======= ============ =========================================== ========
+256     224,803 LSB  A = 1, H_x = 0, H_t = 8, s = 4, HI_n = 0    2^19
+512     226,138 LSB  A = 1, H_x = 0, H_t = 8, s = 4, HI_n = 1    2^19
+1,024   226,138 LSB  A = 1, H_x = 0, H_t = 8, s = 4, HI_n = 2    2^19
+2,048   226,470 LSB  A = 1, H_x = 0, H_t = 8, s = 4, HI_n = 3    2^19
+======= ============ =========================================== ========
+
+The worst plan at every size is a single event against 256 chips of
+M_t = 130,816, for which the product shift is only 4, and the forward
+roundings of the data job are multiplied by the whole template spectrum.
+Q_min = 2^19 lies above the range of the 18-bit samples, so a grid fixed
+per size rounds no channel whose exact correlation is nonzero.
+
+A grid step taken from each channel's own plan does not help either. In
+every miss of the seven MULTI_EVENT CODED top-level cases that miss the
+99 % target, the channel's own bound is above Q / 2, as the following
+table gives (seed 1, ``make run-top.<case>`` on commit 1e4b2ae, the bound
+B of the float check, Q / 2 in output LSB). The FIRST_PHOTON cases have no
+grid, because their corrected values are not multiples of 16.
+
+===================== === == ====== ============ ======
+Case                  g   z  Q / 2  B of channel Misses
+===================== === == ====== ============ ======
+coded_2048            -10 6  0.5    73.4 LSB     14
+coded_512             -8  6  2      291.4 LSB    11
+coded_auto_1024_multi -12 5  0.125  49.9 LSB     3
+coded_auto_256_multi  -12 0  0.002  78.5 LSB     4
+coded_zs_512_multi    -11 6  0.25   38.9 LSB     2
+coded_zs_1024_multi   -12 5  0.0625 41.4 LSB     3
+coded_zs_2048_multi   -13 14 16     28.6 LSB     2
+===================== === == ====== ============ ======
+
+The chain's error is therefore larger than the grid in exactly the cases
+whose ties decide the misses, and rounding cannot make the hardware's
+choice follow the float model there. The 0 and 1 template run of ``make
+chain-bound`` at 2,048 points shows the same on the bit-exact model: g = -2
+gives Q = 4, the bound is 12.0 LSB and the largest error 3 LSB, above Q / 2.
+
 8 Verification
 ==============
 

@@ -6,7 +6,10 @@
 (sdf_fixed.py) and compares every correlation output sample with 2^g times
 the exact circular correlation. The largest error of each run must stay
 within the bound of the float model (mdt_float_model.py), and the gain of
-the chain must equal the plan of the float model. Exit status 1 otherwise.
+the chain must equal the plan of the float model. It then finds, per size,
+the largest bound B over the AUTO plans of MULTI_EVENT data jobs and the
+grid step Q_min derived from it, and compares Q_min with the table that
+the Transforms datasheet states. Exit status 1 otherwise.
 """
 
 import math
@@ -92,6 +95,122 @@ def run(log_n, name, tpl, label, data):
     return ok, error / bound
 
 
+# ----------------------------------------------------------------------------
+# Worst bound over the plans of a size
+# ----------------------------------------------------------------------------
+TPL_MAX = 32768
+CHIPS = 256
+
+
+def octaves(low, high, steps):
+    count = int(math.ceil(math.log2(high / low) * steps)) if high > low else 0
+    return sorted({min(high, int(low * 2.0 ** (k / steps))) for k in range(count + 1)} | {high})
+
+
+# Data jobs: S = 16 A with A = 1 to 2^23 - 1, M = 65,535, so the sum of
+# squares is at most min(M S, S^2). The tops of the forward buckets are
+# included, because B grows with S inside a bucket.
+def data_jobs(log_n):
+    full = fm.DATA_FULL
+    counts = set(octaves(1, fm.ACCEPT_MAX, 2)) | set(range(1, 17))
+    counts |= {(fm.LIM << h) // 16 for h in range(log_n + 1) if (fm.LIM << h) // 16 <= fm.ACCEPT_MAX}
+    jobs = []
+    for count in sorted(counts):
+        total = 16 * count
+        halving, exponent = fm.forward_halvings(total, full, log_n)
+        power = min(full * total, total * total) / (1 << log_n)
+        noise, power = fm.transform_noise(halving, log_n, False, power)
+        jobs.append((total, exponent, noise, power))
+    return jobs
+
+
+# Template jobs: M_t = TMAX 2^e_t for every shift e_t a 16-bit sample can
+# take, S_t from M_t to 256 M_t, and T_pk from the least value its
+# spectrum allows (M_t / 2^H_t, the rms) to the largest. The power of the
+# stored spectrum is at most min(M_t S_t, S_t^2) / 4^H_t and T_pk^2.
+def template_jobs(log_n):
+    fulls = set()
+    for shift in range(fm.TPL_SHIFT_MAX + 1):
+        tmax = min(TPL_MAX, fm.LIM >> shift)
+        if tmax and (tmax << shift) <= fm.LIM and (shift == fm.TPL_SHIFT_MAX or (tmax << (shift + 1)) > fm.LIM):
+            fulls.add(tmax << shift)
+    jobs = []
+    for full in sorted(fulls):
+        totals = set(octaves(full, CHIPS * full, 2)) | {fm.LIM << h for h in range(9)
+                                                        if full <= fm.LIM << h <= CHIPS * full}
+        for total in sorted(totals):
+            halving, exponent = fm.forward_halvings(total, full, log_n)
+            top = int(math.sqrt(2.0) * total / 2 ** exponent) + 1
+            for peak in octaves(max(1, full >> exponent), top, 2):
+                power = min(full * total, total * total, peak * peak * 4.0 ** exponent) / (1 << log_n)
+                noise, power = fm.transform_noise(halving, log_n, False, power)
+                jobs.append((total, full, exponent, peak, noise, power))
+    return jobs
+
+
+def plan_bound(log_n, data, template, inverse_cache):
+    total, h_x, noise_x, power_x = data
+    tpl_total, tpl_full, h_t, peak, noise_t, power_t = template
+    product = total * min(tpl_total, peak << h_t)
+    cross = min(total * tpl_full, fm.DATA_FULL * tpl_total)
+    base = h_x + h_t
+    shift = fm.least_exponent(product, base)
+    inverse = []
+    previous = 0
+    for i in range(1, log_n + 1):
+        h = fm.least_exponent(min(cross << log_n, product << i), shift + base)
+        if h > previous:
+            inverse.append(i - 1)
+        previous = h
+    inverse = frozenset(inverse)
+    noise_z = (noise_x * power_t + noise_t * power_x + noise_x * noise_t) / 4.0 ** shift
+    if shift > fm.IFRAC:
+        noise_z += 0.5 / 4.0 ** fm.IFRAC
+    power_z = power_x * power_t / 4.0 ** shift
+
+    # the inverse noise is affine in its input power
+    if inverse not in inverse_cache:
+        inverse_cache[inverse] = (fm.transform_noise(inverse, log_n, True, 0.0)[0],
+                                  fm.transform_noise(inverse, log_n, True, 1.0)[0])
+    at_zero, at_one = inverse_cache[inverse]
+    noise_y = at_zero + (at_one - at_zero) * power_z + noise_z * (1 << log_n) / 4.0 ** len(inverse)
+    return fm.chain_bound(math.sqrt(noise_y / 2.0)), (h_x, h_t, shift, len(inverse))
+
+
+def worst_bound(log_n):
+    inverse_cache = {}
+    worst = (0.0, None, None, None)
+    templates_of_size = template_jobs(log_n)
+    for data in data_jobs(log_n):
+        for template in templates_of_size:
+            bound, plan = plan_bound(log_n, data, template, inverse_cache)
+            if bound > worst[0]:
+                worst = (bound, plan, data, template)
+    return worst
+
+
+# Q_min exponents per size as the Transforms datasheet states them
+QMIN_STATED = {8: 19, 9: 19, 10: 19, 11: 19}
+
+
+def grid_steps():
+    failed = False
+    for log_n in (8, 9, 10, 11):
+        bound, plan, data, template = worst_bound(log_n)
+        q_min = 0
+        while 2.0 ** (q_min - 1) <= bound:
+            q_min += 1
+        h_x, h_t, shift, inverse = plan
+        listed = QMIN_STATED[log_n]
+        ok = listed == q_min
+        failed |= not ok
+        print(f"{'PASS' if ok else 'FAIL'} N={1 << log_n:4d} worst B {bound:10.1f} LSB with "
+              f"H_x={h_x} H_t={h_t} s={shift} HI_n={inverse}, A={data[0] // 16} "
+              f"M_t={template[1]} S_t={template[0]} T_pk={template[3]}: Q_min 2^{q_min}, "
+              f"stated 2^{listed}")
+    return failed
+
+
 def main():
     rng = random.Random(1)
     results = []
@@ -102,7 +221,9 @@ def main():
     failed = sum(1 for ok, _ in results if not ok)
     print(f"CHAIN BOUND {len(results)} runs, {failed} failed, largest error "
           f"{max(r for _, r in results):.3f} of the bound")
-    return 1 if failed else 0
+    grid_failed = grid_steps()
+    print(f"GRID STEP {'FAILED' if grid_failed else 'PASSED'}")
+    return 1 if failed or grid_failed else 0
 
 
 if __name__ == "__main__":
