@@ -507,6 +507,7 @@ task automatic regs_illegal();
 
   readonly = '{MDT_ADDR_ID, MDT_ADDR_STATUS, MDT_ADDR_RING_HEAD};
   for (int a = MDT_ADDR_STAT_DROP; a <= MDT_ADDR_STAT_TMO; a += 4) readonly.push_back(a);
+  for (int a = 'h1A0; a <= 'h1B8; a += 4) readonly.push_back(a);
   for (int c = 0; c < NC; c++) begin
     readonly.push_back(MDT_ADDR_CH_RATE + 4 * c);
     readonly.push_back(MDT_ADDR_CH_OOG + 4 * c);
@@ -1841,6 +1842,7 @@ task automatic spec_reset_fill();
   spec_reset['h110] = 32'h0;
   spec_reset['h114] = 32'h0;
   for (int a = 'h180; a <= 'h198; a += 4) spec_reset[a] = 32'h0;
+  for (int a = 'h1A0; a <= 'h1B8; a += 4) spec_reset[a] = 32'h0;
   for (int c = 0; c < 16; c++) begin
     spec_reset['h200+4*c] = 32'h0;
     spec_reset['h240+4*c] = 32'h0;
@@ -1925,8 +1927,8 @@ task automatic spec_undefined_offsets();
   end
   $display("undefined offsets: %0d, reads without PSLVERR %0d, writes without PSLVERR %0d",
            offsets, read_misses, write_misses);
-  if (spec_reset.size() != 83 || offsets != 941)
-    dv_fail($sformatf("%0d registers and %0d undefined offsets, 83 and 941 expected",
+  if (spec_reset.size() != 90 || offsets != 934)
+    dv_fail($sformatf("%0d registers and %0d undefined offsets, 90 and 934 expected",
                       spec_reset.size(), offsets));
   if (read_misses != 0)
     dv_fail_late($sformatf("%0d reads of undefined offsets without PSLVERR, first at %03h",
