@@ -113,7 +113,7 @@ def parameter_sets(module, roots, root_dir, modules, names, work):
     sets = []
     for top, params in roots:
         if top == module:
-            entry = tuple(params)
+            entry = tuple(sorted(params))
             if entry not in sets:
                 sets.append(entry)
             continue
