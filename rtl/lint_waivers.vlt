@@ -12,7 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_pil.v" -match "*'pil_lprod_s12'*"
 lint_off -rule PINCONNECTEMPTY
 
 // RAM request flags read only by the bound checker, constant in flop stages
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_sdf_bf.v" -match "*'fb_*'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mdt_sdf_bf.v" -match "*'bf_fb_*'"
 
 // Peak detection. Lane interface parameter; the unit is built for 2,048 bins
 lint_off -rule UNUSEDPARAM -file "*rtl/mdt_pk.v" -match "*'MAX_BINS'"

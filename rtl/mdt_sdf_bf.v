@@ -60,98 +60,98 @@ module mdt_sdf_bf (
   // --------------------------------------------------------------------------
   // Settings, loaded by a sample with first set; scale from the job's plan
   // --------------------------------------------------------------------------
-  wire in_first = bf_in_sb[MDT_SB_FIRST];
-  wire in_slot = bf_in_sb[MDT_SB_SNAP];
-  wire [MDT_SNAP_W-1:0] snap_sel = in_slot ? sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] :
-                                             sch_snap[MDT_SNAP_W-1:0];
-  wire [MDT_SIZE_W-1:0] snap_size = snap_sel[MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
-  wire snap_coded = snap_sel[MDT_CFG_MODE_LSB+MDT_MODE_CODED];
+  wire bf_in_first = bf_in_sb[MDT_SB_FIRST];
+  wire bf_in_slot = bf_in_sb[MDT_SB_SNAP];
+  wire [MDT_SNAP_W-1:0] bf_snap_sel = bf_in_slot ? sch_snap[2*MDT_SNAP_W-1:MDT_SNAP_W] :
+                                                   sch_snap[MDT_SNAP_W-1:0];
+  wire [MDT_SIZE_W-1:0] bf_snap_size = bf_snap_sel[MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
+  wire bf_snap_coded = bf_snap_sel[MDT_CFG_MODE_LSB+MDT_MODE_CODED];
 
-  reg [MDT_SIZE_W-1:0] cfg_size;
-  reg cfg_coded;
-  reg cfg_active;
+  reg [MDT_SIZE_W-1:0] bf_cfg_size;
+  reg bf_cfg_coded;
+  reg bf_cfg_active;
 
-  wire load = bf_in_valid & in_first;
-  wire [MDT_SIZE_W-1:0] cur_size = load ? snap_size : cfg_size;
-  wire cur_coded = load ? snap_coded : cfg_coded;
-  wire [TAG_W-1:0] in_tag = bf_in_sb[SW-1-:TAG_W];
-  wire cur_scale = bf_scale_tab[in_tag];
-  wire [3:0] cur_log = 4'd8 + {2'b00, cur_size};
-  wire cur_active = (cur_log > STAGE_NUM);
-  wire activate = load & cur_active & ~cfg_active;
+  wire bf_load = bf_in_valid & bf_in_first;
+  wire [MDT_SIZE_W-1:0] bf_cur_size = bf_load ? bf_snap_size : bf_cfg_size;
+  wire bf_cur_coded = bf_load ? bf_snap_coded : bf_cfg_coded;
+  wire [TAG_W-1:0] bf_in_tag = bf_in_sb[SW-1-:TAG_W];
+  wire bf_cur_scale = bf_scale_tab[bf_in_tag];
+  wire [3:0] bf_cur_log = 4'd8 + {2'b00, bf_cur_size};
+  wire bf_cur_active = (bf_cur_log > STAGE_NUM);
+  wire bf_activate = bf_load & bf_cur_active & ~bf_cfg_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_size   <= MDT_SIZE_2048;
-      cfg_coded  <= 1'b0;
-      cfg_active <= 1'b0;
-    end else if (load) begin
-      cfg_size   <= snap_size;
-      cfg_coded  <= snap_coded;
-      cfg_active <= cur_active;
+      bf_cfg_size   <= MDT_SIZE_2048;
+      bf_cfg_coded  <= 1'b0;
+      bf_cfg_active <= 1'b0;
+    end else if (bf_load) begin
+      bf_cfg_size   <= bf_snap_size;
+      bf_cfg_coded  <= bf_snap_coded;
+      bf_cfg_active <= bf_cur_active;
     end
   end
 
   // --------------------------------------------------------------------------
   // Position, address, priming and job counters
   // --------------------------------------------------------------------------
-  // pos_next_q holds the position of the next sample, so the phase controls
+  // bf_pos_next_q holds the position of the next sample, so the phase controls
   // leave a register through one multiplexer.
-  reg [POS_W-1:0] pos_next_q;
-  reg [ADDR_W-1:0] addr_q;
-  reg [CNT_W-1:0] fill_q;
-  reg [CNT_W-1:0] since_q;
+  reg [POS_W-1:0] bf_pos_next_q;
+  reg [ADDR_W-1:0] bf_addr_q;
+  reg [CNT_W-1:0] bf_fill_q;
+  reg [CNT_W-1:0] bf_since_q;
 
-  wire [POS_W-1:0] pos_cur = in_first ? {POS_W{1'b0}} : pos_next_q;
-  wire [ADDR_W-1:0] addr_cur = activate ? {ADDR_W{1'b0}} : addr_q;
-  wire [CNT_W-1:0] fill_cur = activate ? {CNT_W{1'b0}} : fill_q;
-  wire primed = (fill_cur == DELAY[CNT_W-1:0]);
-  wire step = bf_in_valid & cur_active;
+  wire [POS_W-1:0] bf_pos_cur = bf_in_first ? {POS_W{1'b0}} : bf_pos_next_q;
+  wire [ADDR_W-1:0] bf_addr_cur = bf_activate ? {ADDR_W{1'b0}} : bf_addr_q;
+  wire [CNT_W-1:0] bf_fill_cur = bf_activate ? {CNT_W{1'b0}} : bf_fill_q;
+  wire bf_primed = (bf_fill_cur == DELAY[CNT_W-1:0]);
+  wire bf_step = bf_in_valid & bf_cur_active;
 
   // Samples since the job's first, held at D + 1. The output is the sample
   // D inputs back, so it belongs to the current job from count D on.
-  wire [CNT_W-1:0] since_cur = in_first ? {CNT_W{1'b0}} : since_q;
-  wire since_full = (since_cur > DELAY[CNT_W-1:0]);
-  wire tag_out_cur = (since_cur >= DELAY[CNT_W-1:0]);
-  wire tag_out_first = (since_cur == DELAY[CNT_W-1:0]);
-  wire tag_out_last = (since_cur == DELAY_LESS[CNT_W-1:0]);
+  wire [CNT_W-1:0] bf_since_cur = bf_in_first ? {CNT_W{1'b0}} : bf_since_q;
+  wire bf_since_full = (bf_since_cur > DELAY[CNT_W-1:0]);
+  wire bf_tag_out_cur = (bf_since_cur >= DELAY[CNT_W-1:0]);
+  wire bf_tag_out_first = (bf_since_cur == DELAY[CNT_W-1:0]);
+  wire bf_tag_out_last = (bf_since_cur == DELAY_LESS[CNT_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos_next_q <= {POS_W{1'b0}};
-      addr_q <= {ADDR_W{1'b0}};
-      fill_q <= {CNT_W{1'b0}};
-      since_q <= {CNT_W{1'b0}};
+      bf_pos_next_q <= {POS_W{1'b0}};
+      bf_addr_q <= {ADDR_W{1'b0}};
+      bf_fill_q <= {CNT_W{1'b0}};
+      bf_since_q <= {CNT_W{1'b0}};
     end else if (bf_in_valid) begin
-      pos_next_q <= pos_cur + 1'b1;
-      if (cur_active) begin
-        addr_q <= (addr_cur == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_cur + 1'b1;
-        if (!primed) fill_q <= fill_cur + 1'b1;
-        since_q <= since_full ? since_cur : since_cur + 1'b1;
+      bf_pos_next_q <= bf_pos_cur + 1'b1;
+      if (bf_cur_active) begin
+        bf_addr_q <= (bf_addr_cur == LAST_ADDR) ? {ADDR_W{1'b0}} : bf_addr_cur + 1'b1;
+        if (!bf_primed) bf_fill_q <= bf_fill_cur + 1'b1;
+        bf_since_q <= bf_since_full ? bf_since_cur : bf_since_cur + 1'b1;
       end
     end
   end
 
   // PULSE holds the stage in its fill phase
-  wire ctl_compute = cur_coded & pos_cur[STAGE];
-  wire ctl_rotate;
+  wire bf_ctl_compute = bf_cur_coded & bf_pos_cur[STAGE];
+  wire bf_ctl_rotate;
   generate
     if (INVERSE) begin : g_rot_inv
       if (STAGE >= 1) begin : g_rot
-        assign ctl_rotate = (cur_size[0] != STAGE_ODD) & pos_cur[STAGE-1];
+        assign bf_ctl_rotate = (bf_cur_size[0] != STAGE_ODD) & bf_pos_cur[STAGE-1];
       end else begin : g_norot
-        assign ctl_rotate = 1'b0;
+        assign bf_ctl_rotate = 1'b0;
       end
     end else begin : g_rot_fwd
       if (STAGE + 1 < POS_W) begin : g_rot
-        assign ctl_rotate = (cur_size[0] == STAGE_ODD) & pos_cur[STAGE+1];
+        assign bf_ctl_rotate = (bf_cur_size[0] == STAGE_ODD) & bf_pos_cur[STAGE+1];
       end else begin : g_norot
-        assign ctl_rotate = 1'b0;
+        assign bf_ctl_rotate = 1'b0;
       end
     end
   endgenerate
-  wire ctl_scale = cur_coded & cur_scale;
-  wire ctl_emit = ~cur_active | primed;
+  wire bf_ctl_scale = bf_cur_coded & bf_cur_scale;
+  wire bf_ctl_emit = ~bf_cur_active | bf_primed;
 
   // --------------------------------------------------------------------------
   // Butterfly arithmetic
@@ -210,8 +210,8 @@ module mdt_sdf_bf (
   // --------------------------------------------------------------------------
   // Only the sample values are kept. The side-band of the current and the
   // previous job is held here, with asat as the OR over each job.
-  reg [SW-1:0] job_cur_q, job_prev_q;
-  reg asat_cur_q, asat_prev_q;
+  reg [SW-1:0] bf_job_cur_q, bf_job_prev_q;
+  reg bf_asat_cur_q, bf_asat_prev_q;
 
   // x at the butterfly with its side-band, the output's job and position
   // flags from the input, and the saturation of this butterfly
@@ -246,39 +246,39 @@ module mdt_sdf_bf (
   endfunction
 
   // job registers as seen after a butterfly sample x
-  wire job_x_step;
-  wire [SW-1:0] job_x_sb;
-  wire job_x_sat;
+  wire bf_job_x_step;
+  wire [SW-1:0] bf_job_x_sb;
+  wire bf_job_x_sat;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_cur_q   <= {SW{1'b0}};
-      job_prev_q  <= {SW{1'b0}};
-      asat_cur_q  <= 1'b0;
-      asat_prev_q <= 1'b0;
-    end else if (job_x_step) begin
-      if (job_x_sb[MDT_SB_FIRST]) begin
-        job_prev_q  <= job_cur_q;
-        asat_prev_q <= asat_cur_q;
-        job_cur_q   <= job_x_sb;
-        asat_cur_q  <= job_x_sb[MDT_SB_ASAT];
+      bf_job_cur_q   <= {SW{1'b0}};
+      bf_job_prev_q  <= {SW{1'b0}};
+      bf_asat_cur_q  <= 1'b0;
+      bf_asat_prev_q <= 1'b0;
+    end else if (bf_job_x_step) begin
+      if (bf_job_x_sb[MDT_SB_FIRST]) begin
+        bf_job_prev_q  <= bf_job_cur_q;
+        bf_asat_prev_q <= bf_asat_cur_q;
+        bf_job_cur_q   <= bf_job_x_sb;
+        bf_asat_cur_q  <= bf_job_x_sb[MDT_SB_ASAT];
       end else begin
-        asat_cur_q <= asat_cur_q | job_x_sb[MDT_SB_ASAT] | job_x_sat;
+        bf_asat_cur_q <= bf_asat_cur_q | bf_job_x_sb[MDT_SB_ASAT] | bf_job_x_sat;
       end
     end
   end
 
-  wire [KW-1:0] in_word = {bf_in_sb, bf_in_im, bf_in_re};
+  wire [KW-1:0] bf_in_word = {bf_in_sb, bf_in_im, bf_in_re};
 
-  reg out_valid_q;
-  reg [KW-1:0] out_word_q;
+  reg bf_out_valid_q;
+  reg [KW-1:0] bf_out_word_q;
 
   // RAM requests, seen by the bound checker
-  wire fb_rd_req;
-  wire fb_wr_now;
-  wire fb_wr_held;
-  wire fb_wr_ready;
-  reg [CFG_W-1:0] out_cfg_q;
+  wire bf_fb_rd_req;
+  wire bf_fb_wr_now;
+  wire bf_fb_wr_held;
+  wire bf_fb_wr_ready;
+  reg [CFG_W-1:0] bf_out_cfg_q;
 
   generate
     if (!USE_RAM) begin : g_flop
@@ -289,167 +289,167 @@ module mdt_sdf_bf (
       // The memory is not reset. Its tail is only used once the stage is
       // primed, so before that zero is fed in to keep unknowns out of the
       // kept sample of a gate netlist.
-      reg [XW-1:0] fb_mem[0:DELAY-1];
-      wire [XW-1:0] fb_tail = primed ? fb_mem[DELAY-1] : {XW{1'b0}};
-      wire [2*XW:0] fb_result = butterfly(
-          fb_tail, in_word[XW-1:0], ctl_compute, ctl_rotate, ctl_scale
+      reg [XW-1:0] bf_fb_mem[0:DELAY-1];
+      wire [XW-1:0] bf_fb_tail = bf_primed ? bf_fb_mem[DELAY-1] : {XW{1'b0}};
+      wire [2*XW:0] bf_fb_result = butterfly(
+          bf_fb_tail, bf_in_word[XW-1:0], bf_ctl_compute, bf_ctl_rotate, bf_ctl_scale
       );
-      wire fb_sat = fb_result[2*XW];
-      wire [SW-1:0] fb_out_sb = job_sb(
+      wire bf_fb_sat = bf_fb_result[2*XW];
+      wire [SW-1:0] bf_fb_out_sb = job_sb(
           bf_in_sb,
-          job_cur_q,
-          job_prev_q,
-          asat_cur_q,
-          asat_prev_q,
-          tag_out_cur,
-          tag_out_first,
-          tag_out_last,
-          fb_sat
+          bf_job_cur_q,
+          bf_job_prev_q,
+          bf_asat_cur_q,
+          bf_asat_prev_q,
+          bf_tag_out_cur,
+          bf_tag_out_first,
+          bf_tag_out_last,
+          bf_fb_sat
       );
 
-      assign job_x_step = step;
-      assign job_x_sb   = bf_in_sb;
-      assign job_x_sat  = fb_sat;
+      assign bf_job_x_step = bf_step;
+      assign bf_job_x_sb   = bf_in_sb;
+      assign bf_job_x_sat  = bf_fb_sat;
       integer i;
 
       always @(posedge clk) begin
-        if (step) begin
-          fb_mem[0] <= fb_result[2*XW-1:XW];
-          for (i = 1; i < DELAY; i = i + 1) fb_mem[i] <= fb_mem[i-1];
+        if (bf_step) begin
+          bf_fb_mem[0] <= bf_fb_result[2*XW-1:XW];
+          for (i = 1; i < DELAY; i = i + 1) bf_fb_mem[i] <= bf_fb_mem[i-1];
         end
       end
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) out_valid_q <= 1'b0;
-        else out_valid_q <= bf_in_valid & ctl_emit;
+        if (!rst_n) bf_out_valid_q <= 1'b0;
+        else bf_out_valid_q <= bf_in_valid & bf_ctl_emit;
       end
 
       always @(posedge clk) begin
         if (bf_in_valid) begin
-          out_word_q <= cur_active ? {fb_out_sb, fb_result[XW-1:0]} : in_word;
-          out_cfg_q  <= {cur_coded, cur_size};
+          bf_out_word_q <= bf_cur_active ? {bf_fb_out_sb, bf_fb_result[XW-1:0]} : bf_in_word;
+          bf_out_cfg_q  <= {bf_cur_coded, bf_cur_size};
         end
       end
 
-      assign fb_rd_req   = 1'b0;
-      assign fb_wr_now   = 1'b0;
-      assign fb_wr_held  = 1'b0;
-      assign fb_wr_ready = 1'b0;
+      assign bf_fb_rd_req   = 1'b0;
+      assign bf_fb_wr_now   = 1'b0;
+      assign bf_fb_wr_held  = 1'b0;
+      assign bf_fb_wr_ready = 1'b0;
 
     end else begin : g_ram
 
       // ----------------------------------------------------------------------
       // Feedback RAM, two samples a word, even reads and odd writes
       // ----------------------------------------------------------------------
-      wire [WORD_AW-1:0] word_cur = addr_cur[ADDR_W-1:1];
-      wire rd_req = step & ~addr_cur[0];
+      wire [WORD_AW-1:0] bf_word_cur = bf_addr_cur[ADDR_W-1:1];
+      wire bf_rd_req = bf_step & ~bf_addr_cur[0];
 
-      reg s1_valid, s2_valid;
-      reg [KW-1:0] s1_word, s2_word;
-      reg [CFG_W-1:0] s1_cfg, s2_cfg;
-      reg s1_active, s1_emit, s1_compute, s1_rotate, s1_scale, s1_half;
-      reg s2_active, s2_emit, s2_compute, s2_rotate, s2_scale, s2_half;
-      reg s1_out_cur, s1_out_first, s1_out_last;
-      reg s2_out_cur, s2_out_first, s2_out_last;
-      reg s1_primed, s2_primed;
-      reg [WORD_AW-1:0] s1_addr, s2_addr;
-      reg rd_back;
-      reg [2*XW-1:0] rd_word_q;
-      reg [XW-1:0] wr_low_q;
-      reg wr_pend_q;
-      reg [WORD_AW-1:0] wr_pend_addr_q;
-      reg [2*XW-1:0] wr_pend_data_q;
-      wire [2*XW-1:0] ram_rdata;
+      reg bf_valid_s1, bf_valid_s2;
+      reg [KW-1:0] bf_word_s1, bf_word_s2;
+      reg [CFG_W-1:0] bf_cfg_s1, bf_cfg_s2;
+      reg bf_active_s1, bf_emit_s1, bf_compute_s1, bf_rotate_s1, bf_scale_s1, bf_half_s1;
+      reg bf_active_s2, bf_emit_s2, bf_compute_s2, bf_rotate_s2, bf_scale_s2, bf_half_s2;
+      reg bf_out_cur_s1, bf_out_first_s1, bf_out_last_s1;
+      reg bf_out_cur_s2, bf_out_first_s2, bf_out_last_s2;
+      reg bf_primed_s1, bf_primed_s2;
+      reg [WORD_AW-1:0] bf_addr_s1, bf_addr_s2;
+      reg bf_rd_back;
+      reg [2*XW-1:0] bf_rd_word_q;
+      reg [XW-1:0] bf_wr_low_q;
+      reg bf_wr_pend_q;
+      reg [WORD_AW-1:0] bf_wr_pend_addr_q;
+      reg [2*XW-1:0] bf_wr_pend_data_q;
+      wire [2*XW-1:0] bf_ram_rdata;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          s1_valid <= 1'b0;
-          s2_valid <= 1'b0;
-          rd_back  <= 1'b0;
+          bf_valid_s1 <= 1'b0;
+          bf_valid_s2 <= 1'b0;
+          bf_rd_back  <= 1'b0;
         end else begin
-          s1_valid <= bf_in_valid;
-          s2_valid <= s1_valid;
-          rd_back  <= rd_req;
+          bf_valid_s1 <= bf_in_valid;
+          bf_valid_s2 <= bf_valid_s1;
+          bf_rd_back  <= bf_rd_req;
         end
       end
 
       always @(posedge clk) begin
-        s1_word      <= in_word;
-        s1_cfg       <= {cur_coded, cur_size};
-        s1_active    <= cur_active;
-        s1_emit      <= ctl_emit;
-        s1_compute   <= ctl_compute;
-        s1_rotate    <= ctl_rotate;
-        s1_scale     <= ctl_scale;
-        s1_half      <= addr_cur[0];
-        s1_addr      <= word_cur;
-        s1_out_cur   <= tag_out_cur;
-        s1_out_first <= tag_out_first;
-        s1_out_last  <= tag_out_last;
-        s1_primed    <= primed;
-        s2_word      <= s1_word;
-        s2_cfg       <= s1_cfg;
-        s2_active    <= s1_active;
-        s2_emit      <= s1_emit;
-        s2_compute   <= s1_compute;
-        s2_rotate    <= s1_rotate;
-        s2_scale     <= s1_scale;
-        s2_half      <= s1_half;
-        s2_addr      <= s1_addr;
-        s2_out_cur   <= s1_out_cur;
-        s2_out_first <= s1_out_first;
-        s2_out_last  <= s1_out_last;
-        s2_primed    <= s1_primed;
-        if (rd_back) rd_word_q <= ram_rdata;
+        bf_word_s1      <= bf_in_word;
+        bf_cfg_s1       <= {bf_cur_coded, bf_cur_size};
+        bf_active_s1    <= bf_cur_active;
+        bf_emit_s1      <= bf_ctl_emit;
+        bf_compute_s1   <= bf_ctl_compute;
+        bf_rotate_s1    <= bf_ctl_rotate;
+        bf_scale_s1     <= bf_ctl_scale;
+        bf_half_s1      <= bf_addr_cur[0];
+        bf_addr_s1      <= bf_word_cur;
+        bf_out_cur_s1   <= bf_tag_out_cur;
+        bf_out_first_s1 <= bf_tag_out_first;
+        bf_out_last_s1  <= bf_tag_out_last;
+        bf_primed_s1    <= bf_primed;
+        bf_word_s2      <= bf_word_s1;
+        bf_cfg_s2       <= bf_cfg_s1;
+        bf_active_s2    <= bf_active_s1;
+        bf_emit_s2      <= bf_emit_s1;
+        bf_compute_s2   <= bf_compute_s1;
+        bf_rotate_s2    <= bf_rotate_s1;
+        bf_scale_s2     <= bf_scale_s1;
+        bf_half_s2      <= bf_half_s1;
+        bf_addr_s2      <= bf_addr_s1;
+        bf_out_cur_s2   <= bf_out_cur_s1;
+        bf_out_first_s2 <= bf_out_first_s1;
+        bf_out_last_s2  <= bf_out_last_s1;
+        bf_primed_s2    <= bf_primed_s1;
+        if (bf_rd_back) bf_rd_word_q <= bf_ram_rdata;
       end
 
       // RAM words of a stage that is not yet primed were never written
-      wire [XW-1:0] s2_read = s2_half ? rd_word_q[2*XW-1:XW] : rd_word_q[XW-1:0];
-      wire [XW-1:0] s2_kept = s2_primed ? s2_read : {XW{1'b0}};
-      wire [2*XW:0] s2_result = butterfly(
-          s2_kept, s2_word[XW-1:0], s2_compute, s2_rotate, s2_scale
+      wire [XW-1:0] bf_read_s2 = bf_half_s2 ? bf_rd_word_q[2*XW-1:XW] : bf_rd_word_q[XW-1:0];
+      wire [XW-1:0] bf_kept_s2 = bf_primed_s2 ? bf_read_s2 : {XW{1'b0}};
+      wire [2*XW:0] bf_result_s2 = butterfly(
+          bf_kept_s2, bf_word_s2[XW-1:0], bf_compute_s2, bf_rotate_s2, bf_scale_s2
       );
-      wire s2_step = s2_valid & s2_active;
-      wire s2_sat = s2_result[2*XW];
-      wire [SW-1:0] s2_out_sb = job_sb(
-          s2_word[KW-1:XW],
-          job_cur_q,
-          job_prev_q,
-          asat_cur_q,
-          asat_prev_q,
-          s2_out_cur,
-          s2_out_first,
-          s2_out_last,
-          s2_sat
+      wire bf_step_s2 = bf_valid_s2 & bf_active_s2;
+      wire bf_sat_s2 = bf_result_s2[2*XW];
+      wire [SW-1:0] bf_out_sb_s2 = job_sb(
+          bf_word_s2[KW-1:XW],
+          bf_job_cur_q,
+          bf_job_prev_q,
+          bf_asat_cur_q,
+          bf_asat_prev_q,
+          bf_out_cur_s2,
+          bf_out_first_s2,
+          bf_out_last_s2,
+          bf_sat_s2
       );
 
-      assign job_x_step = s2_step;
-      assign job_x_sb   = s2_word[KW-1:XW];
-      assign job_x_sat  = s2_sat;
-      wire wr_ready = s2_step & s2_half;
+      assign bf_job_x_step = bf_step_s2;
+      assign bf_job_x_sb   = bf_word_s2[KW-1:XW];
+      assign bf_job_x_sat  = bf_sat_s2;
+      wire bf_wr_ready = bf_step_s2 & bf_half_s2;
 
       // A write meeting a read waits one cycle; the next read is two samples away
-      wire wr_now = wr_pend_q | (wr_ready & ~rd_req);
-      wire [WORD_AW-1:0] wr_addr = wr_pend_q ? wr_pend_addr_q : s2_addr;
-      wire [2*XW-1:0] wr_data = wr_pend_q ? wr_pend_data_q : {s2_result[2*XW-1:XW], wr_low_q};
+      wire bf_wr_now = bf_wr_pend_q | (bf_wr_ready & ~bf_rd_req);
+      wire [WORD_AW-1:0] bf_wr_addr = bf_wr_pend_q ? bf_wr_pend_addr_q : bf_addr_s2;
+      wire [2*XW-1:0] bf_wr_data = bf_wr_pend_q ? bf_wr_pend_data_q : {bf_result_s2[2*XW-1:XW], bf_wr_low_q};
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) wr_pend_q <= 1'b0;
-        else wr_pend_q <= wr_ready & rd_req;
+        if (!rst_n) bf_wr_pend_q <= 1'b0;
+        else bf_wr_pend_q <= bf_wr_ready & bf_rd_req;
       end
 
       always @(posedge clk) begin
-        if (s2_step & ~s2_half) wr_low_q <= s2_result[2*XW-1:XW];
-        if (wr_ready & rd_req) begin
-          wr_pend_addr_q <= s2_addr;
-          wr_pend_data_q <= {s2_result[2*XW-1:XW], wr_low_q};
+        if (bf_step_s2 & ~bf_half_s2) bf_wr_low_q <= bf_result_s2[2*XW-1:XW];
+        if (bf_wr_ready & bf_rd_req) begin
+          bf_wr_pend_addr_q <= bf_addr_s2;
+          bf_wr_pend_data_q <= {bf_result_s2[2*XW-1:XW], bf_wr_low_q};
         end
       end
 
-      assign fb_rd_req   = rd_req;
-      assign fb_wr_now   = wr_now;
-      assign fb_wr_held  = wr_pend_q;
-      assign fb_wr_ready = wr_ready;
+      assign bf_fb_rd_req   = bf_rd_req;
+      assign bf_fb_wr_now   = bf_wr_now;
+      assign bf_fb_wr_held  = bf_wr_pend_q;
+      assign bf_fb_wr_ready = bf_wr_ready;
 
       mdt_ram_sp #(
           .DEPTH(WORDS),
@@ -457,32 +457,32 @@ module mdt_sdf_bf (
       ) u_fb_ram (
           .clk      (clk),
           .rst_n    (rst_n),
-          .ram_en   (rd_req | wr_now),
-          .ram_we   (wr_now),
-          .ram_addr (wr_now ? wr_addr : word_cur),
-          .ram_wdata(wr_data),
-          .ram_rdata(ram_rdata)
+          .ram_en   (bf_rd_req | bf_wr_now),
+          .ram_we   (bf_wr_now),
+          .ram_addr (bf_wr_now ? bf_wr_addr : bf_word_cur),
+          .ram_wdata(bf_wr_data),
+          .ram_rdata(bf_ram_rdata)
       );
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) out_valid_q <= 1'b0;
-        else out_valid_q <= s2_valid & s2_emit;
+        if (!rst_n) bf_out_valid_q <= 1'b0;
+        else bf_out_valid_q <= bf_valid_s2 & bf_emit_s2;
       end
 
       always @(posedge clk) begin
-        if (s2_valid) begin
-          out_word_q <= s2_active ? {s2_out_sb, s2_result[XW-1:0]} : s2_word;
-          out_cfg_q  <= s2_cfg;
+        if (bf_valid_s2) begin
+          bf_out_word_q <= bf_active_s2 ? {bf_out_sb_s2, bf_result_s2[XW-1:0]} : bf_word_s2;
+          bf_out_cfg_q  <= bf_cfg_s2;
         end
       end
 
     end
   endgenerate
 
-  assign bf_out_valid = out_valid_q;
-  assign bf_out_re = out_word_q[DW-1:0];
-  assign bf_out_im = out_word_q[2*DW-1:DW];
-  assign bf_out_sb = out_word_q[KW-1:2*DW];
-  assign bf_out_cfg = out_cfg_q;
+  assign bf_out_valid = bf_out_valid_q;
+  assign bf_out_re = bf_out_word_q[DW-1:0];
+  assign bf_out_im = bf_out_word_q[2*DW-1:DW];
+  assign bf_out_sb = bf_out_word_q[KW-1:2*DW];
+  assign bf_out_cfg = bf_out_cfg_q;
 
 endmodule

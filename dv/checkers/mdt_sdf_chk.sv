@@ -120,15 +120,15 @@ bind mdt_sdf_bf mdt_sdf_bf_chk #(
 ) u_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .rd_req   (fb_rd_req),
-    .wr_now   (fb_wr_now),
-    .wr_pend_q(fb_wr_held),
-    .wr_ready (fb_wr_ready),
-    .step     (step),
-    .compute  (ctl_compute),
-    .primed   (primed),
-    .load     (load),
-    .frame_log(cur_log)
+    .rd_req   (bf_fb_rd_req),
+    .wr_now   (bf_fb_wr_now),
+    .wr_pend_q(bf_fb_wr_held),
+    .wr_ready (bf_fb_wr_ready),
+    .step     (bf_step),
+    .compute  (bf_ctl_compute),
+    .primed   (bf_primed),
+    .load     (bf_load),
+    .frame_log(bf_cur_log)
 );
 
 bind mdt_sdf_tw mdt_sdf_tw_chk u_chk (
