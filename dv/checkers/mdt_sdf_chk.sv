@@ -150,8 +150,8 @@ bind mdt_sdf_plan mdt_sdf_plan_chk u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .plan_start     (plan_start),
-    .state_q        (state_q),
+    .state_q        (plan_state_q),
     .plan_fin_start (plan_fin_start),
-    .rec_count_q    (rec_count_q),
+    .rec_count_q    (plan_rec_count_q),
     .plan_gain_valid(plan_gain_valid)
 );
