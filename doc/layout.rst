@@ -93,18 +93,19 @@ mdt_fiv        1f6014d e3526f7 2              4       328
 mdt_hst_rd     27bce5a dc30424 1              21      132
 mdt_hst_eng    dc30424 2e11a8f 1              35      306
 mdt_xsp        2e11a8f bc07c0c 2              81      3,824
-mdt_sdf_tw     bc07c0c bb92fd6 20             75      32,782
+mdt_sdf_tw     bc07c0c bb92fd6 16             75      26,276
+mdt_sdf_bf     7815fd6 f16a115 38             101     69,434
+mdt_sdf_plan   f16a115 02bc12c 2              110     3,456
 ============== ======= ======= ============== ======= =============
 
-The text of ``mdt_ffw_ctl``, ``mdt_fiv_ctl``, ``mdt_sdf_tw``,
-``mdt_sdf_dly`` and ``mdt_xsp`` at each base is the text of the commits of
-their layout runs in section 6 (``git diff`` shows no change to these
-files). These modules are therefore proved equivalent to the RTL that was
-laid out, and the figures of the transform blocks (section 5.1 and
-section 6) and of ``mdt_xsp`` stand. ``mdt_sdf_bf`` and ``mdt_sdf_plan``
-are unchanged and keep their unprefixed names. Paths in the figures of
-sections 5 and 6 and of Synthesis and Timing keep the names under which
-they were measured.
+The text of ``mdt_ffw_ctl``, ``mdt_fiv_ctl``, ``mdt_sdf_plan``,
+``mdt_sdf_bf``, ``mdt_sdf_tw``, ``mdt_sdf_dly`` and ``mdt_xsp`` at each base
+is the text of the commits of their layout runs in section 6 (``git diff``
+shows no change to these files). These modules are therefore proved
+equivalent to the RTL that was laid out, and the figures of the transform
+blocks (section 5.1 and section 6) and of ``mdt_xsp`` stand. Paths in the
+figures of sections 5 and 6 and of Synthesis and Timing keep the names
+under which they were measured.
 
 2 Targets
 =========
