@@ -120,15 +120,15 @@ bind mdt_sdf_bf mdt_sdf_bf_chk #(
 ) u_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .rd_req   (fb_rd_req),
-    .wr_now   (fb_wr_now),
-    .wr_pend_q(fb_wr_held),
-    .wr_ready (fb_wr_ready),
-    .step     (step),
-    .compute  (ctl_compute),
-    .primed   (primed),
-    .load     (load),
-    .frame_log(cur_log)
+    .rd_req   (bf_fb_rd_req),
+    .wr_now   (bf_fb_wr_now),
+    .wr_pend_q(bf_fb_wr_held),
+    .wr_ready (bf_fb_wr_ready),
+    .step     (bf_step),
+    .compute  (bf_ctl_compute),
+    .primed   (bf_primed),
+    .load     (bf_load),
+    .frame_log(bf_cur_log)
 );
 
 bind mdt_sdf_tw mdt_sdf_tw_chk u_chk (
@@ -150,8 +150,8 @@ bind mdt_sdf_plan mdt_sdf_plan_chk u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .plan_start     (plan_start),
-    .state_q        (state_q),
+    .state_q        (plan_state_q),
     .plan_fin_start (plan_fin_start),
-    .rec_count_q    (rec_count_q),
+    .rec_count_q    (plan_rec_count_q),
     .plan_gain_valid(plan_gain_valid)
 );
