@@ -90,6 +90,7 @@ help:
 	@echo "make formal | formal-hst | formal-sch | formal-pil"
 	@echo "make antecedents (enabling cycles of the checker assertions, outside CI)"
 	@echo "make synth | synth-report | sta | mul-study | pnr | pnr-report (outside CI)"
+	@echo "make equiv-names BASE=<commit> MODULES=\"...\" (rename proof, outside CI)"
 	@echo "make gls | gls-netlist | gls-cells | gls-expect | gls-reset | gls-frames (outside CI)"
 	@echo "make ram-check (SRAM wrappers against the PDK macro models, in make check)"
 	@echo "make sta-selftest (timing checks of make sta on small netlists, in make check)"
