@@ -243,21 +243,22 @@ processing is bounded by the gate span and not by the TDC range.
 -------------------------------------
 
 While running, the next frame is prepared when its buffer is free, the
-previous frame's histograms are complete and drained, and the sweep is over.
+previous frame's histograms are complete and drained, the sweep is over and
+no template job of a cancelled frame is still being fed (section 6.3).
 Preparation takes the snapshot of every CFG_* register, the FIR coefficients
 and a new frame number (0 for the first frame after reset). While CFG_LOCK is
 set a preparation takes the settings of the previous snapshot again, so a
 change spanning several registers is applied all at once when CFG_LOCK is
-cleared.
+cleared. The preparation is not seen at the ports. Its timing against the
+port edges is given in table 12.2.
 
 A CODED frame needs a template spectrum made from the current committed
 template at the frame's N and CFG_SCALE_FWD.AUTO and, with AUTO clear, the
 frame's forward mask. If the stored spectrum is stale (LOAD_TPL since it was
 made) or differs from the frame's snapshot in any of these, a template job
-is queued at preparation. A CODED frame
-prepared with no valid template raises NO_TPL, gets no template job, and
-all its channel records carry the NOTPL flag with no echoes. PULSE frames
-never queue a template job.
+is queued at preparation. A CODED frame prepared with no valid template
+raises NO_TPL, gets no template job, and all its channel records carry the
+NOTPL flag with no echoes. PULSE frames never queue a template job.
 
 The frame's first shot is fired when the frame is admitted: its buffer is
 free and the processing backlog is at most (CFG_SHOTS - 1) x CFG_PERIOD
@@ -283,17 +284,70 @@ measured them.
 6.3 RUN and STOP
 ----------------
 
-RUN starts preparing frames continuously. RUN while running is ignored. STOP
-stops preparation. The frame being acquired completes and is processed, and
-a frame already prepared still runs. STATUS.RUNNING is high from the accepted
-RUN to the STOP. STATUS.BUSY is high while any frame is prepared, acquiring
-or processing, or any record is queued or outstanding.
+RUN starts preparing frames continuously, and RUN while running is ignored.
+STOP ends the run. STATUS.RUNNING is high from the accepted RUN to the STOP.
+STATUS.BUSY is high while any frame is prepared, acquiring or processing,
+any template job is queued or being fed, or any record is queued or
+outstanding.
+
+In this section and in table 12.2 edges are rising edges of ``clk``. An APB
+access is seen on the edge that ends its access phase, and a fire strobe on
+the edge at which ``laser_fire`` is sampled high. For a STOP seen on edge A,
+a frame whose first fire strobe is seen on edge A + 1 or earlier completes
+and is processed with all its shots. Every other frame of the run is
+cancelled, whether it is prepared, being prepared or not yet prepared, so
+no frame starts from edge A + 2 until the next RUN. The window does
+not depend on FIFO fill, lane load or the time the frame was prepared.
+
+The following table gives what a cancelled frame leaves at the ports. A
+template job is started or unstarted as of edge A + 1.
+
+====================== ======================================================
+Item                   Outcome
+====================== ======================================================
+laser                  no fire strobe, and ``laser_shot_id`` and the dither
+                       LFSR do not advance
+records                no channel record, no frame record and no FRAME_DONE
+buffer                 stays FREE in STATUS.BUF0 and STATUS.BUF1, and the
+                       next frame is prepared in the same buffer
+frame number           given to the next frame, so the frame numbers of the
+                       frame records stay consecutive
+snapshot               discarded, so with CFG_LOCK set the next frame takes
+                       the snapshot of the last frame that was fired
+STATUS.BUSY            the cancelled frame keeps BUSY high up to edge A + 2
+                       at most, so a STATUS read seen on edge A + 4 or later
+                       shows BUSY low unless another cause holds it
+unstarted template job removed from the queue and never fed. The stored
+                       spectrum is marked stale, so the next CODED frame
+                       queues a job.
+started template job   fed to completion and then pushed through each lane
+                       by a flush of 2(N - 1) + 16 samples, N being the
+                       cancelled frame's. The stored spectrum is then that
+                       of the cancelled frame's snapshot and serves later
+                       frames by the rules of section 6.1. The next frame is
+                       prepared only after both lanes have fed the job and
+                       the flush, which count in the backlog.
+STAT_STALL             a cancelled frame that was held at admission was
+                       counted when its hold began and stays counted. Its
+                       held cycles appear in no frame record, and the next
+                       frame's held cycles count from its own hold.
+NO_TPL                 raised if the cancelled frame was prepared as a CODED
+                       frame without a valid template, and stays set
+====================== ======================================================
+
+A template job starts on the edge on which STATUS.TPL_JOB rises for it,
+which is never during the scan of section 10.3, and a job queued for an
+earlier frame is not affected by the STOP. A frame cancelled by a STOP and
+then prepared again after the next RUN takes a new snapshot at that
+preparation, so settings written in between are taken by the rules of table
+12.2.
 
 STOP does not restart the shot period. The first shot of a frame, the first
 after a RUN included, is fired no earlier than the frame's CFG_PERIOD cycles
 after the previous fire, so a RUN within CFG_PERIOD of the last shot waits
 for the period, and shots never come closer than CFG_PERIOD whatever the
-sequence of commands.
+sequence of commands. A cancelled frame has no fire, so the period is
+counted from the last fire strobe that was seen.
 
 7 Records
 =========
@@ -725,16 +779,31 @@ LOAD_TPL before a job starts            the job reads the new committed
 -----------------------
 
 The following table gives the requests that meet on a frame or a record.
+Edges are counted as in section 6.3. For frame n, F is the edge of its
+first fire strobe, and X is the edge of the last fire strobe of the frame
+fired before it or, for the first frame of a run, the later of that edge
+and the edge of the RUN that started the run. A cancelled frame is not
+counted as a frame here.
 
 ======================================= =====================================
 Requests                                Outcome
 ======================================= =====================================
-RUN or STOP and a frame preparation     a preparation in the cycle of a STOP
-                                        still happens; the order is otherwise
+STOP seen on edge A and a frame         the frame runs if F <= A + 1, and
+                                        every later frame of the run is
+                                        cancelled (section 6.3)
+RUN seen on edge R and the first frame  F >= R + 8, and F also keeps the
+of the run                              shot period of section 6.3
+Setting write seen on edge W and the    taken by frame n if W <= X, not
+preparation of frame n, CFG_LOCK not    taken if W >= F - 6, and between
+applied to frame n                      them the order is free
+CFG_LOCK write seen on edge W and the   the new CFG_LOCK applies to frame n
+preparation of frame n                  if W <= X, not if W >= F - 6, and
+                                        between them the order is free
+Two lanes' records in one cycle         both are queued, and their order is
                                         free
-Setting write and a preparation in the  the snapshot takes the old value
-same cycle
-CFG_LOCK set and a preparation in the   the snapshot takes the new settings
-same cycle                              (the lock applies from the next cycle)
-Two lanes' records in one cycle         both are queued; their order is free
 ======================================= =====================================
+
+A frame's snapshot is taken on one edge, so the settings of a frame are
+either all as written before that edge or all as written after it. A
+setting write or a CFG_LOCK write therefore never splits a frame, and under
+CFG_LOCK the settings of a frame all come from the same earlier snapshot.
