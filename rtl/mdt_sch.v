@@ -188,6 +188,9 @@ module mdt_sch (
   reg sch_need_tpl_s1;
   reg sch_need_tpl_s2;
   reg sch_no_template_r;
+  reg sch_had_snap_r;
+  reg sch_prep_tpl_r;
+  reg sch_ghost_r;
 
   reg sch_tpl_stale_r;
   reg [MDT_SIZE_W-1:0] sch_tpl_size_r;
@@ -197,9 +200,17 @@ module mdt_sch (
   wire [MDT_BUF_STATE_W-1:0] sch_next_state = sch_next_buf_r ? sch_state_r[1] : sch_state_r[0];
   wire [MDT_BUF_STATE_W-1:0] sch_other_state = sch_next_buf_r ? sch_state_r[0] : sch_state_r[1];
 
-  wire sch_prep_go = sch_run_r && !hst_sweep_busy && !sch_prepared_r &&
+  // No preparation in the cycle of a STOP, so the STOP cancels every frame
+  // not yet started, and none while a cancelled frame's template job still
+  // reads its slot
+  wire sch_prep_go = sch_run_r && !reg_stop && !sch_ghost_r && !hst_sweep_busy && !sch_prepared_r &&
       (sch_next_state == MDT_BUF_FREE) &&
       ((sch_other_state == MDT_BUF_FREE) || (sch_other_state == MDT_BUF_PROC));
+
+  // Cancel of a prepared frame whose first fire has not been decided
+  wire sch_cancel = reg_stop && sch_prepared_r && !seq_frame_start;
+  wire sch_tpl_withdraw;
+  wire sch_tpl_keep;
 
   // Settings of the new frame: live, or the previous snapshot under lock
   wire [MDT_SNAP_W-1:0] sch_last_slot = sch_last_buf_r ? sch_slot_r[1] : sch_slot_r[0];
@@ -232,6 +243,7 @@ module mdt_sch (
       sch_need_tpl_s1   <= 1'b0;
       sch_need_tpl_s2   <= 1'b0;
       sch_no_template_r <= 1'b0;
+      sch_had_snap_r    <= 1'b0;
       sch_tpl_stale_r   <= 1'b1;
       sch_tpl_size_r    <= {MDT_SIZE_W{1'b0}};
       sch_tpl_auto_r    <= 1'b0;
@@ -239,10 +251,10 @@ module mdt_sch (
       for (b = 0; b < 2; b = b + 1) sch_slot_r[b] <= {MDT_SNAP_W{1'b0}};
     end else begin
       sch_prep_s1       <= sch_prep_go;
-      sch_prep_s2       <= sch_prep_s1;
-      sch_prep_s3       <= sch_prep_s2;
+      sch_prep_s2       <= sch_prep_s1 && !sch_cancel;
+      sch_prep_s3       <= sch_prep_s2 && !sch_cancel;
       sch_need_tpl_s1   <= sch_prep_go && sch_sel_need_tpl;
-      sch_need_tpl_s2   <= sch_need_tpl_s1;
+      sch_need_tpl_s2   <= sch_need_tpl_s1 && !sch_cancel;
       sch_no_template_r <= sch_prep_go && sch_sel_notpl;
 
       if (sch_prep_go) begin
@@ -251,13 +263,23 @@ module mdt_sch (
         sch_last_buf_r             <= sch_next_buf_r;
         sch_next_buf_r             <= ~sch_next_buf_r;
         sch_have_snap_r            <= 1'b1;
+        sch_had_snap_r             <= sch_have_snap_r;
         sch_prepared_r             <= 1'b1;
+      end else if (sch_cancel) begin
+        // Undo the preparation: same buffer, number and lock source next time
+        sch_frame_r     <= sch_frame_r - 1'b1;
+        sch_last_buf_r  <= ~sch_last_buf_r;
+        sch_next_buf_r  <= sch_last_buf_r;
+        sch_have_snap_r <= sch_had_snap_r;
+        sch_prepared_r  <= 1'b0;
       end else if (seq_frame_start) begin
         sch_prepared_r <= 1'b0;
       end
 
-      // A load in the cycle of an attach keeps the spectra stale
-      if (reg_tpl_load) sch_tpl_stale_r <= 1'b1;
+      // A load in the cycle of an attach keeps the spectra stale, and a
+      // withdrawn job leaves them stale
+      if (reg_tpl_load || sch_tpl_withdraw || (sch_cancel && sch_need_tpl_s1))
+        sch_tpl_stale_r <= 1'b1;
       else if (sch_prep_go && sch_sel_need_tpl) sch_tpl_stale_r <= 1'b0;
 
       if (sch_prep_go && sch_sel_need_tpl) begin
@@ -272,7 +294,7 @@ module mdt_sch (
 
   // Pending is shown once the admission result is valid, so the preparation
   // pipeline never counts as a held shot
-  assign sch_seq_pending = sch_prepared_r && sch_admit_ready_r;
+  assign sch_seq_pending = sch_prepared_r && sch_admit_ready_r && !sch_cancel;
   assign sch_seq_buf = sch_last_buf_r;
   assign sch_no_template = sch_no_template_r;
 
@@ -394,6 +416,12 @@ module mdt_sch (
           sch_mask_r[sch_last_buf_r][l] <= sch_deal[l];
         end
       end
+      // The flush behind a kept template job reads no channel
+      if (sch_tpl_keep) begin
+        for (l = 0; l < NL; l = l + 1) begin
+          sch_mask_r[sch_last_buf_r][l] <= {NC{1'b0}};
+        end
+      end
       if (sch_prep_s2) begin
         for (l = 0; l < NL; l = l + 1) begin
           sch_nch_r[sch_last_buf_r][l]       <= sch_pop_s2[l];
@@ -428,7 +456,7 @@ module mdt_sch (
       sch_limit_valid_r <= 1'b0;
     end else begin
       if (sch_prep_s3) sch_limit_r <= sch_limit_p;
-      if (sch_prep_go || seq_frame_start) sch_limit_valid_r <= 1'b0;
+      if (sch_prep_go || seq_frame_start || sch_cancel) sch_limit_valid_r <= 1'b0;
       else if (sch_prep_s3) sch_limit_valid_r <= 1'b1;
     end
   end
@@ -443,9 +471,10 @@ module mdt_sch (
 
   reg sch_push_frame;
   reg sch_push_buf;
-  wire sch_push_tpl = sch_need_tpl_s1;
-  wire sch_push = sch_push_frame || sch_push_tpl;
-  wire sch_push_is_tpl = !sch_push_frame;
+  wire sch_push_tpl = sch_need_tpl_s1 && !sch_cancel;
+  wire sch_push_flush = sch_tpl_keep;
+  wire sch_push = sch_push_frame || sch_push_tpl || sch_push_flush;
+  wire sch_push_is_tpl = sch_push_tpl;
   wire sch_push_entry_buf = sch_push_frame ? sch_push_buf : sch_last_buf_r;
 
   always @(*) begin : p_push
@@ -489,10 +518,13 @@ module mdt_sch (
         sch_q_buf_r[b] <= 1'b0;
       end
     end else begin
+      // A withdrawn template job is always the newest entry
       if (sch_push) begin
         sch_q_tpl_r[sch_q_wr_r[QPTR_W-2:0]] <= sch_push_is_tpl;
         sch_q_buf_r[sch_q_wr_r[QPTR_W-2:0]] <= sch_push_entry_buf;
         sch_q_wr_r                          <= sch_q_wr_r + 1'b1;
+      end else if (sch_tpl_withdraw) begin
+        sch_q_wr_r <= sch_q_wr_r - 1'b1;
       end
       for (l = 0; l < NL; l = l + 1) begin
         if (sch_item_done[l]) sch_q_rd_r[l] <= sch_q_rd_r[l] + 1'b1;
@@ -510,6 +542,10 @@ module mdt_sch (
   wire [MDT_SIZE_W-1:0] sch_tpl_push_size = sch_prep_size;
   wire [BACKLOG_W-1:0] sch_tpl_amount = {{(BACKLOG_W - 1) {1'b0}}, 1'b1} << {2'b10, sch_tpl_push_size};
   wire [BACKLOG_W-1:0] sch_tpl_amount_m1 = sch_tpl_amount - 1'b1;
+  wire [BACKLOG_W-1:0] sch_tpl_undo = ~sch_tpl_amount + 1'b1;
+  wire [BACKLOG_W-1:0] sch_tpl_undo_m1 = ~sch_tpl_amount;
+  wire [BACKLOG_W-1:0] sch_flush_amount = lane_amount({NCH_W{1'b0}}, sch_prep_size, 1'b1, 1'b0);
+  wire [BACKLOG_W-1:0] sch_flush_amount_m1 = lane_amount({NCH_W{1'b0}}, sch_prep_size, 1'b1, 1'b1);
 
   reg [BACKLOG_W-1:0] sch_backlog_step[0:NL-1];
 
@@ -521,6 +557,10 @@ module mdt_sch (
         sch_backlog_step[l] = sch_lane_valid[l] ? sch_amount_m1_r[sch_push_buf][l] : sch_amount_r[sch_push_buf][l];
       else if (sch_push_tpl)
         sch_backlog_step[l] = sch_lane_valid[l] ? sch_tpl_amount_m1 : sch_tpl_amount;
+      else if (sch_push_flush)
+        sch_backlog_step[l] = sch_lane_valid[l] ? sch_flush_amount_m1 : sch_flush_amount;
+      else if (sch_tpl_withdraw)
+        sch_backlog_step[l] = sch_lane_valid[l] ? sch_tpl_undo_m1 : sch_tpl_undo;
       else sch_backlog_step[l] = sch_lane_valid[l] ? {BACKLOG_W{1'b1}} : {BACKLOG_W{1'b0}};
     end
     sch_backlog_max = {BACKLOG_W{1'b0}};
@@ -552,12 +592,12 @@ module mdt_sch (
       sch_admit_ready_r <= 1'b0;
     end else begin
       sch_admit_r <= sch_prepared_r && sch_limit_valid_r && sch_pend_free && !seq_frame_start &&
-          ({{(LIMIT_W - BACKLOG_W) {1'b0}}, sch_backlog_max_r} <= sch_limit_r);
-      sch_admit_ready_r <= sch_prepared_r && sch_limit_valid_r && !seq_frame_start;
+          !sch_cancel && ({{(LIMIT_W - BACKLOG_W) {1'b0}}, sch_backlog_max_r} <= sch_limit_r);
+      sch_admit_ready_r <= sch_prepared_r && sch_limit_valid_r && !seq_frame_start && !sch_cancel;
     end
   end
 
-  assign sch_seq_admit = sch_admit_r;
+  assign sch_seq_admit = sch_admit_r && !sch_cancel;
 
   // ==========================================================================
   // Template job: reads the committed template for both lanes
@@ -933,6 +973,37 @@ module mdt_sch (
 
   assign sch_running = sch_run_r;
   assign sch_busy = sch_busy_r;
+
+  // ==========================================================================
+  // Template job of a cancelled frame
+  // ==========================================================================
+  // Template jobs start in queue order, so the prepared frame's job, the
+  // newest, has not started while any queued job has not
+  reg [1:0] sch_tpl_unstarted_r;
+
+  wire sch_tpl_own_waits = (sch_tpl_unstarted_r != {1'b0, sch_tpl_go});
+
+  assign sch_tpl_withdraw = sch_cancel && sch_prep_tpl_r && sch_tpl_own_waits;
+  assign sch_tpl_keep = sch_cancel && sch_prep_tpl_r && !sch_tpl_own_waits;
+
+  always @(posedge clk or negedge rst_n) begin : p_cancel
+    if (!rst_n) begin
+      sch_tpl_unstarted_r <= 2'd0;
+      sch_prep_tpl_r      <= 1'b0;
+      sch_ghost_r         <= 1'b0;
+    end else begin
+      sch_tpl_unstarted_r <= sch_tpl_unstarted_r + {1'b0, sch_push_tpl} - {1'b0, sch_tpl_go} -
+          {1'b0, sch_tpl_withdraw};
+
+      if (sch_push_tpl) sch_prep_tpl_r <= 1'b1;
+      else if (sch_prep_go || sch_cancel || seq_frame_start) sch_prep_tpl_r <= 1'b0;
+
+      // The slot of the cancelled buffer is kept until its job and flush
+      // have been fed, then the next preparation may take the buffer
+      if (sch_tpl_keep) sch_ghost_r <= 1'b1;
+      else if (!sch_queue_busy) sch_ghost_r <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Supported lane counts

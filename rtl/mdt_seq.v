@@ -279,6 +279,10 @@ module mdt_seq (
         if (seq_stall_count != STALL_MAX) begin
           seq_stall_count <= seq_stall_count + 1'b1;
         end
+      end else if (!sch_seq_pending) begin
+        // A pending frame that leaves without a fire was cancelled by STOP
+        seq_held        <= 1'b0;
+        seq_stall_count <= {MDT_STALL_W{1'b0}};
       end
     end
   end
