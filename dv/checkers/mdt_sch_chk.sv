@@ -35,7 +35,17 @@ module mdt_sch_chk #(
     input logic                         push_tpl,
     input logic [                  2:0] queue_wr,
     input logic [                  2:0] queue_rd       [NUM_LANES],
-    input logic [                 16:0] backlog        [NUM_LANES]
+    input logic [                 16:0] backlog        [NUM_LANES],
+    input logic                         reg_stop,
+    input logic                         run,
+    input logic                         prepared,
+    input logic                         prep_go,
+    input logic                         cancel,
+    input logic                         tpl_withdraw,
+    input logic                         tpl_keep,
+    input logic                         tpl_hold,
+    input logic [                  1:0] tpl_unstarted,
+    input logic [                 15:0] frame_number
 );
 
   `include "mdt_defs.vh"
@@ -139,6 +149,58 @@ module mdt_sch_chk #(
   a_admit_pending :
   assert property (@(posedge clk) disable iff (!rst_n) seq_admit |-> seq_pending)
   else $error("TEST FAILED: admission without a pending frame");
+
+  // --------------------------------------------------------------------------
+  // STOP cancels every frame not started
+  // --------------------------------------------------------------------------
+  a_stop_no_prep :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_stop |-> !prep_go)
+  else $error("TEST FAILED: frame prepared in the cycle of a STOP");
+
+  a_stop_cancels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reg_stop && prepared && !seq_frame_start) |-> (cancel && !seq_pending && !seq_admit))
+  else $error("TEST FAILED: prepared frame not cancelled by STOP");
+
+  a_cancel_gone :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |=> (!prepared && !seq_frame_start))
+  else $error("TEST FAILED: cancelled frame still prepared or started");
+
+  a_stopped_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !prepared)
+  else $error("TEST FAILED: frame prepared while not running");
+
+  a_cancel_number :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel |=> (frame_number == $past(frame_number) - 16'd1))
+  else $error("TEST FAILED: cancelled frame number not given back");
+
+  a_cancel_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel |=> (seq_buf != $past(seq_buf)))
+  else $error("TEST FAILED: cancel did not return to the previous frame's buffer");
+
+  a_tpl_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tpl_withdraw && tpl_keep))
+  else $error("TEST FAILED: template job both withdrawn and kept");
+
+  a_tpl_unstarted :
+  assert property (@(posedge clk) disable iff (!rst_n) tpl_unstarted <= 2'd2)
+  else $error("TEST FAILED: %0d template jobs queued and not started", tpl_unstarted);
+
+  a_tpl_hold_prep :
+  assert property (@(posedge clk) disable iff (!rst_n) tpl_hold |-> !prep_go)
+  else $error("TEST FAILED: frame prepared while a cancelled frame's template job is fed");
+
+  a_cancel_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> (!push_frame && !push_tpl))
+  else $error("TEST FAILED: job pushed in the cycle of a cancel");
+
+  for (genvar l = 0; l < NL; l++) begin : g_withdraw
+    a_withdraw_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) tpl_withdraw |-> (queue_wr != queue_rd[l]))
+    else $error("TEST FAILED: lane %0d: template job withdrawn from an empty queue", l);
+  end
 
   // --------------------------------------------------------------------------
   // Lanes read only buffers in PROC
@@ -357,5 +419,15 @@ bind mdt_sch mdt_sch_chk #(
     .push_tpl       (sch_push_tpl),
     .queue_wr       (sch_q_wr_r),
     .queue_rd       (sch_q_rd_r),
-    .backlog        (sch_backlog_r)
+    .backlog        (sch_backlog_r),
+    .reg_stop       (reg_stop),
+    .run            (sch_run_r),
+    .prepared       (sch_prepared_r),
+    .prep_go        (sch_prep_go),
+    .cancel         (sch_cancel),
+    .tpl_withdraw   (sch_tpl_withdraw),
+    .tpl_keep       (sch_tpl_keep),
+    .tpl_hold       (sch_ghost_r),
+    .tpl_unstarted  (sch_tpl_unstarted_r),
+    .frame_number   (sch_frame_r)
 );

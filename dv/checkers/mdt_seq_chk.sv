@@ -15,7 +15,10 @@ module mdt_seq_chk (
     seq_shots_done,
     seq_shot_timeout,
     seq_stall,
-    seq_owed
+    seq_owed,
+    sch_seq_pending,
+    seq_first_go,
+    seq_held
 );
 
   parameter NUM_CHANNELS = 16;
@@ -37,6 +40,9 @@ module mdt_seq_chk (
   input logic seq_shot_timeout;
   input logic seq_stall;
   input logic [NC-1:0] seq_owed;
+  input logic sch_seq_pending;
+  input logic seq_first_go;
+  input logic seq_held;
 
   // --------------------------------------------------------------------------
   // Shadow of fire spacing, outstanding and owed last-of-shot
@@ -129,6 +135,21 @@ module mdt_seq_chk (
   ))
   else $error("TEST FAILED: seq_shots_done outside the last shot");
 
+  // --------------------------------------------------------------------------
+  // Admission hold of a cancelled frame
+  // --------------------------------------------------------------------------
+  a_first_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_first_go |-> sch_seq_pending)
+  else $error("TEST FAILED: first shot decided without a pending frame");
+
+  a_hold_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) !sch_seq_pending |=> !seq_held)
+  else $error("TEST FAILED: admission hold kept after the pending frame left");
+
+  a_stall_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_stall |-> $past(sch_seq_pending))
+  else $error("TEST FAILED: stall pulse without a pending frame");
+
   for (genvar p = 0; p < 4; p++) begin : g_pulse
     wire pulse = (p == 0) ? laser_fire : (p == 1) ? seq_shots_done :
                  (p == 2) ? seq_shot_timeout : seq_stall;
@@ -154,5 +175,8 @@ bind mdt_seq mdt_seq_chk #(
     .seq_shots_done  (seq_shots_done),
     .seq_shot_timeout(seq_shot_timeout),
     .seq_stall       (seq_stall),
-    .seq_owed        (seq_owed)
+    .seq_owed        (seq_owed),
+    .sch_seq_pending (sch_seq_pending),
+    .seq_first_go    (seq_first_go),
+    .seq_held        (seq_held)
 );

@@ -247,6 +247,41 @@ module mdt_sch_fv (
   end
 
   // ==========================================================================
+  // STOP cancels every frame not started
+  // ==========================================================================
+  logic stop_prev;
+  logic pending_prev;
+  logic pending_prev2;
+  logic start_prev;
+
+  always @(posedge clk) begin
+    stop_prev     <= stop && rst_n;
+    pending_prev  <= sch_seq_pending;
+    pending_prev2 <= pending_prev;
+    start_prev    <= frame_start;
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      // No first shot can be decided in the cycle of a STOP
+      if (stop && !frame_start) a_stop_blocks : assert (!sch_seq_pending && !sch_seq_admit);
+
+      // Stopped means nothing pending
+      if (!sch_running) a_stopped_idle : assert (!sch_seq_pending);
+
+      if (prev_valid) begin
+        // A cancelled frame never starts and leaves its buffer FREE
+        if (stop_prev && !start_prev) a_cancel_free : assert (!frame_start);
+
+        // A frame pending before the STOP cycle is gone after it
+        c_cancel : cover (stop_prev && pending_prev2 && !start_prev && !sch_seq_pending &&
+                          state0 == MDT_BUF_FREE && state1 == MDT_BUF_FREE);
+        c_cancel_tpl : cover (stop_prev && !start_prev && sch_tpl_job);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Template read port
   // ==========================================================================
   // The read data is free except in the second cycle after a request, and a
