@@ -441,6 +441,19 @@ module tb_sch;
   longint m_prep_ready_since;
   longint m_admit_ready_since;
   int m_next_buf;
+  bit m_prev_have_snap;
+  cfg_t m_prev_cfg;
+  int m_tpl_queued;
+  int m_tpl_started;
+  logic m_tpl_job_d;
+  logic m_seq_buf_d;
+  bit m_cancelled;
+  int m_cancel_frame;
+  int m_cancel_check;
+  int m_cancel_buf;
+  int count_cancels;
+  int count_tpl_kept;
+  int count_tpl_withdrawn;
 
   cfg_t cfg_d;
   logic lock_d;
@@ -544,6 +557,14 @@ module tb_sch;
     m_prep_ready_since = -1;
     m_admit_ready_since = -1;
     m_next_buf = 0;
+    m_prev_have_snap = 0;
+    m_tpl_queued = 0;
+    m_tpl_started = 0;
+    m_tpl_job_d = 0;
+    m_seq_buf_d = 1;
+    m_cancelled = 0;
+    m_cancel_frame = -1;
+    m_cancel_check = -1;
     reg_tpl_valid = 0;
   endtask
 
@@ -849,6 +870,54 @@ module tb_sch;
     return total - job_pos[l];
   endfunction
 
+  task automatic drop_jobs(input int frame_no, input bit keep_tpl);
+    for (int l = 0; l < NL; l++) begin
+      job_t kept[$];
+      foreach (expect_q[l][j])
+      if (expect_q[l][j].frame != frame_no || (keep_tpl && expect_q[l][j].kind == MDT_JOB_TPL))
+        kept.push_back(expect_q[l][j]);
+      expect_q[l] = kept;
+    end
+  endtask
+
+  task automatic cancel_frame();
+    int f = find_frame(m_pending_frame);
+    if (f < 0) fail("cancelled frame not in the model");
+    count_cancels++;
+    m_frame_no = (m_frame_no - 1) & 16'hFFFF;
+    m_next_buf = frames[f].buffer;
+    m_have_snap = m_prev_have_snap;
+    m_last_cfg = m_prev_cfg;
+    m_cancelled = 1;
+    m_cancel_buf = frames[f].buffer;
+    drop_jobs(m_pending_frame, 1);
+    if (frames[f].tpl) begin
+      m_cancel_frame = m_pending_frame;
+      m_cancel_check = f;
+    end
+    frames.delete(f);
+    m_pending_frame = -1;
+  endtask
+
+  // The frame's template job is the newest one, so it has started when
+  // every queued job has
+  task automatic cancel_template(input int unused);
+    int frame_no = m_cancel_frame;
+    int n = -1;
+    foreach (expect_q[0][j]) if (expect_q[0][j].frame == frame_no) n = expect_q[0][j].len;
+    if (n < 0) fail("template job of the cancelled frame not in the model");
+    if (m_tpl_started >= m_tpl_queued) begin
+      count_tpl_kept++;
+      for (int l = 0; l < NL; l++)
+        expect_q[l].push_back(make_job(MDT_JOB_FLUSH, frame_no, m_cancel_buf, 0, 2 * (n - 1) + 16));
+    end else begin
+      count_tpl_withdrawn++;
+      m_tpl_queued--;
+      m_stale = 1;
+      drop_jobs(frame_no, 0);
+    end
+  endtask
+
   task automatic prepare_frame(input int b);
     frame_t fr;
     cfg_t sel;
@@ -857,9 +926,9 @@ module tb_sch;
     logic [MDT_SNAP_W-1:0] expect_slot;
     int n;
 
-    // A preparation in the cycle of a STOP still happens, and its snapshot
-    // shows one cycle later
-    if (!m_running && (cycle - m_stop_cycle > 1)) fail("frame prepared while not running");
+    // No preparation in the cycle of a STOP. A preparation of the cycle
+    // before shows together with the STOP, before the model stops.
+    if (!m_running) fail("frame prepared while not running");
     if (m_state[b] != MDT_BUF_FREE)
       fail($sformatf("frame prepared on buffer %0d in state %0d", b, m_state[b]));
     if (!(m_state[1-b] == MDT_BUF_FREE || m_state[1-b] == MDT_BUF_READY || m_state[1-b] == MDT_BUF_PROC))
@@ -914,6 +983,9 @@ module tb_sch;
     end
 
     if (fr.notpl) count_notpl++;
+    if (fr.tpl) m_tpl_queued++;
+    m_prev_have_snap = m_have_snap;
+    m_prev_cfg = m_last_cfg;
     m_last_cfg = sel;
     m_have_snap = 1;
     m_frame_no = (m_frame_no + 1) & 16'hFFFF;
@@ -1041,9 +1113,22 @@ module tb_sch;
     if (!rst_n) begin
       cfg_d <= reg_cfg;
     end else begin
-      // Preparation, seen as a new snapshot in a slot
-      for (int b = 0; b < 2; b++)
-      if (sch_snap[b*MDT_SNAP_W+:MDT_SNAP_W] !== snap_d[b*MDT_SNAP_W+:MDT_SNAP_W]) prepare_frame(b);
+      // Preparation, seen as a step of sch_seq_buf. A cancelled frame's
+      // buffer is prepared again with the same number, and maybe the same
+      // snapshot, so the slot alone does not show it.
+      if (sch_seq_buf !== m_seq_buf_d && !m_cancelled) prepare_frame(int'(sch_seq_buf));
+      m_cancelled  = 0;
+      m_seq_buf_d  = sch_seq_buf;
+
+      // Template job starts, one cycle after the start decision
+      if (sch_tpl_job && !m_tpl_job_d) m_tpl_started++;
+      m_tpl_job_d = sch_tpl_job;
+
+      // A cancelled frame's template job: kept if it started by the cancel
+      if (m_cancel_check >= 0) begin
+        cancel_template(m_cancel_check);
+        m_cancel_check = -1;
+      end
 
       // Spectra go stale on a load the model has not consumed yet
       if (load_d) m_stale = 1;
@@ -1144,6 +1229,9 @@ module tb_sch;
             fail($sformatf("frame record of frame %0d overdue", frames[0].frame));
         end
       end
+
+      // STOP cancels a prepared frame that is not starting now
+      if (reg_stop && m_pending_frame >= 0 && !seq_frame_start) cancel_frame();
 
       // Run control
       if (reg_stop) begin
@@ -1263,11 +1351,11 @@ module tb_sch;
     if (m_state[0] != MDT_BUF_FREE || m_state[1] != MDT_BUF_FREE) fail("buffers not FREE at idle");
   endtask
 
-  // One frame: run until it is prepared, then stop and let it finish
+  // One frame: run until it has started, then stop and let it finish
   task automatic single_frame();
     int target = m_frame_no + 1;
     pulse_run();
-    while (m_frame_no < target) @(posedge clk);
+    while (m_frame_no < target || m_pending_frame >= 0) @(posedge clk);
     pulse_stop();
     wait_idle();
   endtask
@@ -1813,6 +1901,9 @@ module tb_sch;
     tpl_loads_refused = 0;
     snap_d = '0;
     count_records = 0;
+    count_cancels = 0;
+    count_tpl_kept = 0;
+    count_tpl_withdrawn = 0;
     count_tpl_jobs = 0;
     count_notpl = 0;
     count_no_template = 0;
@@ -1849,6 +1940,8 @@ module tb_sch;
         "%s: %0d frame records, %0d template jobs, %0d NOTPL frames, %0d stalled frames, %0d refused loads, %0d cycles",
         test_name, count_records, count_tpl_jobs, count_notpl, count_stalled_frames,
         tpl_loads_refused, cycle);
+    $display("%s: %0d frames cancelled by STOP, %0d of their template jobs kept, %0d withdrawn",
+             test_name, count_cancels, count_tpl_kept, count_tpl_withdrawn);
     if (tpl_jobs_timed != 0)
       $display(
           "template job timing: %0d jobs, last N = %0d, first sample +%0d, last sample +%0d cycles from the start",
