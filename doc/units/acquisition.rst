@@ -215,7 +215,10 @@ Each held cycle adds one to a 16-bit saturating count, and the first held
 cycle of a frame gives one ``seq_stall`` pulse. At the first fire the count
 moves to ``seq_stall_cycles``, which holds it until the next frame starts,
 and restarts from zero. A frame waiting for the period or for last-of-shot
-is not held.
+is not held. In any cycle in which no first shot is decided, none is held
+and ``sch_seq_pending`` is low, the count and the held flag are cleared.
+This is how a held frame that STOP cancels leaves ``mdt_seq``, and the next
+frame's held cycles and ``seq_stall`` pulse then count from its own hold.
 
 4 Interface with mdt_sch
 ========================

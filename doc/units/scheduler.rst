@@ -83,14 +83,25 @@ Cycle  Action
 ``sch_seq_pending`` rises only with the first admission result, so a frame
 is never counted as held by ``mdt_seq`` while the pipeline runs.
 
+``reg_stop`` cancels the prepared frame unless ``seq_frame_start`` is high
+in the same cycle. No frame is prepared in a cycle with ``reg_stop``, and
+``sch_seq_pending`` and ``sch_seq_admit`` are forced low in it, so the
+first fire of the frame cannot be decided in that cycle either. A cancel
+undoes the preparation: the buffer pointers, the frame number and the
+"snapshot exists" flag return to their values before it, the pipeline
+cycles 2 to 5 still to come are dropped, and the buffer never leaves FREE.
+The next frame is therefore prepared in the same buffer with the same
+number, and under ``reg_cfg_lock`` it takes the last fired frame's
+snapshot. The cancelled frame's slot keeps its contents until then.
+
 4 Template jobs
 ===============
 
 The stored spectrum is described by the size code, AUTO and the forward
 mask (CFG_SCALE_FWD bits 10:0) of the last attached template job, and by a
-stale bit. The stale bit is set by reset and by ``reg_tpl_load``, and it is
-cleared when a job is attached. A load in the cycle of an attach leaves it
-set. The following table gives the attach rule at preparation, in order.
+stale bit. The stale bit is set by reset, by ``reg_tpl_load`` and by a
+cancel that drops the frame's unstarted job, and it is cleared when a job
+is attached. A load in the cycle of an attach leaves it set. The following table gives the attach rule at preparation, in order.
 
 ============================================ =================================
 Frame at preparation                         Outcome
@@ -122,6 +133,28 @@ LOAD_TPL cannot change the committed buffer during the read. The first
 template sample reaches the lane four cycles after the start and the last
 N + 3 cycles after it.
 
+A cancel finds the frame's template job in one of three states, and the
+following table gives what is done with it. Template jobs start in queue
+order, and the frame's own job is always the newest entry, so it has not
+started while a count of queued, unstarted jobs is above the one starting
+in the cancel cycle.
+
+======================== ===================================================
+Job at the cancel        Action
+======================== ===================================================
+not yet queued           not queued, stale bit set
+queued, not started      queue write pointer and both backlogs stepped back
+                         by the entry, stale bit set
+started, or starting in  fed to the end, then an empty frame entry of the
+the cancel cycle         cancelled buffer is queued with both channel masks
+                         cleared, so each lane flushes 2(N - 1) + 16 samples
+                         behind it. No frame is prepared until the queue is
+                         empty and both feeders are idle.
+======================== ===================================================
+
+The hold after a kept job stops the next preparation from writing the slot
+that the job and its flush still read through ``sch_snap``.
+
 5 Admission and backlog
 =======================
 
@@ -138,6 +171,9 @@ frame, n = 0, with  2(N - 1) + 16 = 2 N + 14 (the flush of the
 template job        template job)
 frame, n = 0        0 (no channel, no flush)
 template            N, on both lanes
+flush behind a      2 N + 14, on both lanes
+cancelled frame's
+kept template job
 =================== ===========================================
 
 The amounts are formed without an adder, since (n + 2) N has its low eight
@@ -240,8 +276,9 @@ RUN while stopped, no sweep     running from the next cycle
 RUN during the reset sweep      remembered, running when the sweep ends
 RUN while running               nothing
 STOP                            not running, a remembered RUN is dropped,
-                                no new preparation, a prepared or acquiring
-                                frame completes with its record
+                                no new preparation, an acquiring frame
+                                completes with its record, a prepared frame
+                                is cancelled (section 3)
 =============================== =============================================
 
 ``sch_busy`` is high while a buffer is not FREE, a frame is prepared, a job
@@ -286,6 +323,15 @@ random          random settings (AUTO and CFG_PK_MIN included), loads,
                 locks, STOP and RUN, shot timeouts
 slow_ends       late ``seq_shots_done`` and late ``hst_rd_done``
 =============== ==============================================================
+
+The model sees a preparation as a step of ``sch_seq_buf``, because a frame
+prepared again after a cancel can write the same slot contents. At a STOP
+it cancels the pending frame and one cycle later keeps or withdraws its
+template job by the order of template starts, and every case prints the
+frames it cancelled. Seeds 1 to 7 of ``random`` cancelled 0 to 5 frames
+and withdrew one template job (seed 4). No unit case keeps a started
+template job of a cancelled frame, so that path is checked only by the
+bound assertions.
 
 The model checks ``sch_lane_info`` with the first sample of every job. Its
 accepted counts are random 23-bit values, zero and 2^23 - 1 written at
