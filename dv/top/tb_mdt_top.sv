@@ -303,6 +303,13 @@ module tb_mdt_top;
   int                unsure_from               [NC];
   int                unsure_last               [NC];
   int                drops_min = 0;
+  int                clr_moved                 [7] = '{default: 0};
+  int                frame_stall_of            [int];
+
+  // Signed edge offset, "-1", "+0", "+1"
+  function automatic string edge_image(input int at);
+    return (at < 0) ? $sformatf("%0d", at) : $sformatf("+%0d", at);
+  endfunction
 
   // ==========================================================================
   // Register access helpers
@@ -698,6 +705,7 @@ module tb_mdt_top;
     end
     sat_total += model.sat_bins;
     if (frame_rec[MDT_FREC_STALL_LSB+:16] != 0) stall_frames++;
+    frame_stall_of[frame] = int'(frame_rec[MDT_FREC_STALL_LSB+:16]);
     for (int c = 0; c < NC; c++) begin
       last_accepted[c] = model.accepted[c];
       last_oog[c]      = model.oog[c];
@@ -813,26 +821,31 @@ module tb_mdt_top;
     if (pending_recs.size() != 0 && !allow_rec_drop)
       dv_fail($sformatf("%0d records without a frame record", pending_recs.size()));
     u_apb.rd(MDT_ADDR_STAT_FRAMES, v);
-    if (int'(v) != stat_frames_expected)
-      dv_fail($sformatf("STAT_FRAMES %0d, expected %0d", v, stat_frames_expected));
+    if (int'(v) + clr_moved[3] != stat_frames_expected)
+      dv_fail($sformatf("STAT_FRAMES %0d and snapshots %0d, expected %0d", v, clr_moved[3],
+                        stat_frames_expected));
     u_apb.rd(MDT_ADDR_STAT_SAT, v);
-    if (!allow_rec_drop && int'(v) != sat_total)
-      dv_fail($sformatf("STAT_SAT %0d, expected %0d", v, sat_total));
+    if (!allow_rec_drop && int'(v) + clr_moved[2] != sat_total)
+      dv_fail($sformatf("STAT_SAT %0d and snapshots %0d, expected %0d", v, clr_moved[2], sat_total));
     u_apb.rd(MDT_ADDR_STAT_STALL, v);
-    if (!allow_rec_drop && int'(v) != stall_frames)
-      dv_fail($sformatf("STAT_STALL %0d, %0d frame records with stall cycles", v, stall_frames));
+    if (!allow_rec_drop && int'(v) + clr_moved[1] != stall_frames)
+      dv_fail($sformatf("STAT_STALL %0d and snapshots %0d, %0d frame records with stall cycles", v,
+                        clr_moved[1], stall_frames));
     if (drops_free) begin
       u_apb.rd(MDT_ADDR_STAT_DROP, v);
-      if (v != 0) dv_fail($sformatf("STAT_DROP %0d where no event may be lost", v));
+      if (int'(v) + clr_moved[0] != 0)
+        dv_fail($sformatf("STAT_DROP %0d and snapshots %0d where no event may be lost", v, clr_moved[0]));
     end
     if (!expect_tmo) begin
       u_apb.rd(MDT_ADDR_STAT_TMO, v);
-      if (v != 0) dv_fail($sformatf("STAT_SHOT_TMO %0d without a missing last-of-shot", v));
+      if (int'(v) + clr_moved[6] != 0)
+        dv_fail($sformatf("STAT_SHOT_TMO %0d and snapshots %0d without a missing last-of-shot", v,
+                          clr_moved[6]));
     end
     u_apb.rd(MDT_ADDR_STAT_RDROP, v);
-    if (int'(v) != rec_offered - ring_total)
-      dv_fail($sformatf(
-              "STAT_REC_DROP %0d, %0d records offered and %0d read", v, rec_offered, ring_total));
+    if (int'(v) + clr_moved[4] != rec_offered - ring_total)
+      dv_fail($sformatf("STAT_REC_DROP %0d and snapshots %0d, %0d records offered and %0d read", v,
+                        clr_moved[4], rec_offered, ring_total));
 
     // rate counters hold the last closed frame, which is the last checked one
     if (!allow_rec_drop && frames_checked > 0)
@@ -1997,6 +2010,7 @@ module tb_mdt_top;
   endtask
 
   `include "tb_mdt_top_regress.svh"
+  `include "tb_mdt_top_ports.svh"
 
   // ==========================================================================
   // Main
@@ -2246,6 +2260,14 @@ module tb_mdt_top;
 
   initial begin
     @(case_go);
+    if (port_case_known(test_name)) begin
+      port_case_run(test_name);
+      case_done = 1;
+    end
+  end
+
+  initial begin
+    @(case_go);
     if (!(test_name inside {
                             "pulse_multi_2048",
                             "pulse_multi_512",
@@ -2304,7 +2326,7 @@ module tb_mdt_top;
                             "tdc_distinct_rate",
                             "regs_back_to_back",
                             "ring_write_frame_end"}) && !spec_case_known(test_name) &&
-        !wrap_case_known(test_name))
+        !wrap_case_known(test_name) && !port_case_known(test_name))
       dv_fail({"unknown case ", test_name});
   end
 

@@ -28,7 +28,8 @@ BENCHES   += top
 top_TOP   := tb_mdt_top
 top_SRCS   = $(TOP_SRCS) $(filter-out $(COMMON_CHK),$(wildcard dv/checkers/*.sv)) \
              $(DV_COMMON) dv/common/mdt_apb_chk.sv dv/top/tb_mdt_top.sv dv/cover/mdt_top_cov.sv
-top_DEPS  := rtl/mdt_top.f $(DV_COMMON_DEPS) dv/top/tb_mdt_top_regress.svh
+top_DEPS  := rtl/mdt_top.f $(DV_COMMON_DEPS) dv/top/tb_mdt_top_regress.svh \
+             dv/top/tb_mdt_top_ports.svh
 top_FLAGS := --timescale 1ns/1ps -DMDT_DV_ROOT=\"$(CURDIR)\" -Idv/top
 
 TOP_CASES := pulse_multi_2048 pulse_multi_512 pulse_first_2048 pulse_first_512 \
@@ -50,6 +51,10 @@ TOP_CASES += regs_spec irq_causes axi_decerr axi_exokay ring_base_4k stop_run_pe
 # Counter wraps and saturations
 TOP_CASES += shot_id_wrap frame_wrap stat_saturate count_saturate
 TOP_CASES += meet_response meet_prepare_first meet_prepare_next meet_template
+# STOP window against the first fire of a prepared frame
+TOP_CASES += ports_stop_empty ports_stop_full ports_stop_busy
+# Statistics clear against the counted events
+TOP_CASES += ports_clr_drop ports_clr_steady ports_clr_frames ports_clr_tmo ports_clr_stall
 # Template job of a one-channel CODED frame
 TOP_CASES += tpl_one_channel_a tpl_one_channel_b
 TESTS += $(addprefix top.,$(TOP_CASES))
