@@ -2652,6 +2652,24 @@ localparam MEET_CLR = 4;
 localparam MEET_TAIL = 5;
 localparam MEET_KINDS = 6;
 
+// Edges of the Interface Specification, section 10.4 and table 12.1: a
+// read ending on edge R returns the value after edge R - 2, irq follows a
+// raise or a W1C write by 2 edges, AXI_ERR is raised on B + 1, RING_HEAD
+// moves on B, and an error response counts after a CLR_STAT on edge A
+// exactly when B >= A + MEET_D_AXI_ERR.
+localparam MEET_READ_LAG = 1;
+localparam MEET_IRQ_DELAY = 2;
+localparam MEET_RAISE_AXI_ERR = 1;
+localparam MEET_D_AXI_ERR = -1;
+localparam MEET_HEAD_EDGE = 0;
+localparam logic [11:0] MEET_ADDR_SNAP_AXIERR = 12'h1B4;
+
+// Table 12.2: a STOP on edge A lets a frame whose first fire is on edge F
+// run exactly when F <= A + 1, and a setting or CFG_LOCK write on edge W is
+// not taken by that frame when W >= F - 6
+localparam MEET_STOP_RUNS = -1;
+localparam MEET_SETTING_LATE = 6;
+
 // ----------------------------------------------------------------------------
 // Port monitor
 // ----------------------------------------------------------------------------
@@ -2776,6 +2794,8 @@ typedef struct {
   logic [31:0] irq_after;
   logic [31:0] stat_before;
   logic [31:0] stat_after;
+  logic [31:0] snap_after;
+  bit          snap_err;
   logic [31:0] head_after;
   logic [31:0] tail_after;
   int          tail_before;
@@ -2855,6 +2875,7 @@ task automatic meet_probe(input int kind, input int offset, output bit kept);
   // results, RING_HEAD last
   u_apb.rd(MDT_ADDR_IRQ_STATUS, p.irq_after);
   u_apb.rd(MDT_ADDR_STAT_AXIERR, p.stat_after);
+  u_apb.read(MEET_ADDR_SNAP_AXIERR, p.snap_after, p.snap_err);
   u_apb.rd(MDT_ADDR_RING_TAIL, p.tail_after);
   ticket = meet_transfers;
   u_apb.rd(MDT_ADDR_RING_HEAD, p.head_after);
@@ -2938,6 +2959,9 @@ task automatic meet_edges(output int delay, output int raise, output int irq_rea
   $display("MEET-EDGES irq delay %0d, AXI_ERR raised %0d edges after the response, read threshold %0d, read lag %0d",
            delay, raise, irq_read, lag);
   if (lag < 0 || lag > 1) dv_fail($sformatf("read lag %0d outside 0 and 1, the edge model fails", lag));
+  if (delay != MEET_IRQ_DELAY || raise != MEET_RAISE_AXI_ERR || lag != MEET_READ_LAG)
+    dv_fail_late($sformatf("irq delay %0d, AXI_ERR raised on B + %0d, IRQ_STATUS read lag %0d; %0d, %0d and %0d specified",
+                           delay, raise, lag, MEET_IRQ_DELAY, MEET_RAISE_AXI_ERR, MEET_READ_LAG));
 endtask
 
 // A write and one read `gap` edges after it. visible is whether the read
@@ -3077,6 +3101,11 @@ task automatic meet_response_judge(input int stat_lag, input int head_lag);
   head_edge = head_read - 1 - head_lag;
   $display("MEET-EDGES STAT_AXI_ERR counts %0d and RING_HEAD moves %0d edges after the response",
            stat_edge, head_edge);
+  if (stat_lag != MEET_READ_LAG || head_lag != MEET_READ_LAG || stat_edge != 1 - MEET_D_AXI_ERR ||
+      head_edge != MEET_HEAD_EDGE)
+    dv_fail_late($sformatf("STAT_AXI_ERR counts on B + %0d and RING_HEAD moves on B + %0d (read lags %0d and %0d); B + %0d and B + %0d specified",
+                           stat_edge, head_edge, stat_lag, head_lag, 1 - MEET_D_AXI_ERR,
+                           MEET_HEAD_EDGE));
 
   // each access against the edge of its event
   met_w1c  = 0;
@@ -3097,13 +3126,18 @@ task automatic meet_response_judge(input int stat_lag, input int head_lag);
                                  at, p.irq_after[MDT_IRQ_AXI_ERR], at <= 0));
       end
       MEET_CLR: begin
-        at = p.op - (p.resp + stat_edge);
+        bit counts;
+        at     = p.op - (p.resp - MEET_D_AXI_ERR);
+        counts = (at <= 0);
         met_clr += (at == 0);
-        $display("MEET CLR_STAT %0d edges from the STAT_AXI_ERR count: %0d before, %0d after", at,
-                 p.stat_before, p.stat_after);
-        if (p.stat_after != ((at < 0) ? 1 : 0))
-          dv_fail_late($sformatf("CLR_STAT %0d edges from the STAT_AXI_ERR count: STAT_AXI_ERR %0d, %0d expected",
-                                 at, p.stat_after, (at < 0) ? 1 : 0));
+        $display("MEET CLR_STAT on B - d %s: STAT_AXI_ERR %0d before, %0d after, SNAP_AXI_ERR %0d",
+                 edge_image(at), p.stat_before, p.stat_after, p.snap_after);
+        if (p.stat_after != (counts ? 1 : 0) || p.snap_err ||
+            p.snap_after != p.stat_before + (counts ? 0 : 1))
+          dv_fail_late($sformatf("CLR_STAT on B - d %s: STAT_AXI_ERR %0d SNAP_AXI_ERR %0d%s, %0d and %0d expected",
+                                 edge_image(at), p.stat_after, p.snap_after,
+                                 p.snap_err ? " (PSLVERR)" : "", counts ? 1 : 0,
+                                 p.stat_before + (counts ? 0 : 1)));
         if (p.stat_before == 0) dv_fail("CLR_STAT probe with STAT_AXI_ERR already 0");
       end
       MEET_TAIL: begin
@@ -3194,7 +3228,10 @@ endtask
 // ----------------------------------------------------------------------------
 // RUN is written in the sweep, so the first frame is prepared when the
 // sweep ends. STATUS.BUSY rises with that preparation, and its read
-// threshold less the read lag gives the preparation's edge.
+// threshold less 2 gives the preparation's edge. The first fire F follows
+// on a fixed edge after every reset. A STOP on edge A lets the frame run
+// exactly when F <= A + 1, and a setting write on edge W after the RUN is
+// not taken when W >= F - 6 and free before that.
 localparam MEET_OLD_PERIOD = 300;
 localparam MEET_NEW_PERIOD = 400;
 localparam MEET_STATUS = 0;
@@ -3262,46 +3299,38 @@ task automatic meet_first(input int kind, input int offset);
 endtask
 
 task automatic case_meet_prepare_first();
-  int delay, raise, irq_read, lag, busy_read, prepare, center, met_stop, met_setting, shots;
+  int busy_read, prepare, center, fire, run_edge, met_stop, met_setting, shots, ticket;
   int offsets[$];
   bit seen[$];
-  int kinds[$];
   logic [31:0] v;
   shots = int'(meet_cfg().shots);
 
-  // read lag from error responses
-  meet_setup(meet_cfg());
-  start_run();
-  kinds = {MEET_READ_IRQ};
-  meet_sweep(kinds);
-  meet_edges(delay, raise, irq_read, lag);
-  meet_lag_of("STATUS", MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP, MDT_ADDR_STATUS,
-              32'h1 << MDT_STATUS_RUNNING, lag, lag);
-  stop_and_drain();
-  final_checks(frames_checked);
-
-  // first BUSY seen by back-to-back reads, to place the window
+  // first BUSY seen by back-to-back reads, and the first fire
   meet_reset();
   meet_setup(meet_cfg());
+  ticket = meet_transfers;
   start_run();
+  run_edge = meet_access[ticket] - meet_release;
   while (meet_edge < meet_release + 990) @(negedge clk);
   center = -1;
   while (center < 0) begin
-    int ticket;
     ticket = meet_transfers;
     u_apb.rd(MDT_ADDR_STATUS, v);
     if (v[MDT_STATUS_BUSY]) center = meet_access[ticket] - meet_release;
     if (meet_edge > meet_release + 1200) dv_fail("STATUS.BUSY low 1,200 edges after reset with RUN written");
   end
+  stop_wait_fires(1, "first fire after reset");
+  fire = meet_fire_edge[0] - meet_release;
   stop_and_drain();
   final_checks(frames_checked);
-  $display("MEET first BUSY read on edge %0d after release", center);
+  $display("MEET RUN on edge %0d, first BUSY read on edge %0d, first fire on edge %0d after release",
+           run_edge, center, fire);
+  if (fire < run_edge + 8)
+    dv_fail_late($sformatf("first fire on edge %0d after release, RUN on %0d", fire, run_edge));
 
-  for (int offset = center - 5; offset <= center + 3; offset++) begin
-    meet_first(MEET_STATUS, offset);
-    meet_first(MEET_STOP, offset);
-    meet_first(MEET_SETTING, offset);
-  end
+  for (int offset = center - 2; offset <= center + 2; offset++) meet_first(MEET_STATUS, offset);
+  for (int offset = fire - 3; offset <= fire + 1; offset++) meet_first(MEET_STOP, offset);
+  for (int offset = fire - 8; offset <= fire - 4; offset++) meet_first(MEET_SETTING, offset);
 
   foreach (meet_firsts[i])
     if (meet_firsts[i].kind == MEET_STATUS) begin
@@ -3311,9 +3340,9 @@ task automatic case_meet_prepare_first();
     end
   if (!meet_split(offsets, seen, busy_read))
     dv_fail("STATUS.BUSY reads at the first preparation do not split into low and high");
-  prepare = busy_read - 1 - lag;
-  $display("MEET-EDGES first preparation on edge %0d after release (BUSY read threshold %0d, STATUS read lag %0d)",
-           prepare, busy_read, lag);
+  prepare = busy_read - 1 - MEET_READ_LAG;
+  $display("MEET-EDGES first preparation on edge %0d after release (BUSY read threshold %0d), first fire on %0d",
+           prepare, busy_read, fire);
 
   met_stop    = 0;
   met_setting = 0;
@@ -3321,42 +3350,46 @@ task automatic case_meet_prepare_first();
     meet_first_t p;
     int at;
     p  = meet_firsts[i];
-    at = p.op - prepare;
+    at = p.op - fire;
     case (p.kind)
       MEET_STOP: begin
-        met_stop += (at == 0);
-        $display("MEET STOP %0d edges from the preparation: %0d fires", at, p.fires);
-        if (p.fires != ((at >= 0) ? shots : 0))
-          dv_fail_late($sformatf("STOP %0d edges from the first preparation: %0d fires, %0d expected",
-                                 at, p.fires, (at >= 0) ? shots : 0));
+        met_stop += (at == MEET_STOP_RUNS);
+        $display("MEET STOP on F %s of the first frame: %0d fires", edge_image(at),
+                 p.fires);
+        if (p.fires != ((at >= MEET_STOP_RUNS) ? shots : 0))
+          dv_fail_late($sformatf("STOP on F %s of the first frame: %0d fires, %0d expected",
+                                 edge_image(at), p.fires,
+                                 (at >= MEET_STOP_RUNS) ? shots : 0));
       end
       MEET_SETTING: begin
-        met_setting += (at == 0);
-        $display("MEET CFG_PERIOD write %0d edges from the preparation: fire gaps %0d then %0d, reads %0d",
+        met_setting += (at == -MEET_SETTING_LATE);
+        $display("MEET CFG_PERIOD write on F %0d of the first frame: fire gaps %0d then %0d, reads %0d",
                  at, p.gap, p.next_gap, p.period_after);
-        if (p.gap != ((at >= 0) ? MEET_OLD_PERIOD : MEET_NEW_PERIOD))
-          dv_fail_late($sformatf("CFG_PERIOD write %0d edges from the first preparation: fire gap %0d, %0d expected",
-                                 at, p.gap, (at >= 0) ? MEET_OLD_PERIOD : MEET_NEW_PERIOD));
+        if (at >= -MEET_SETTING_LATE && p.gap != MEET_OLD_PERIOD)
+          dv_fail_late($sformatf("CFG_PERIOD write on F %0d of the first frame: fire gap %0d, %0d expected",
+                                 at, p.gap, MEET_OLD_PERIOD));
+        if (p.gap != MEET_OLD_PERIOD && p.gap != MEET_NEW_PERIOD)
+          dv_fail_late($sformatf("CFG_PERIOD write on F %0d of the first frame: fire gap %0d", at, p.gap));
         if (p.period_after != MEET_NEW_PERIOD || p.next_gap != MEET_NEW_PERIOD)
-          dv_fail_late($sformatf("CFG_PERIOD write %0d edges from the first preparation: reads %0d, next frame gap %0d",
+          dv_fail_late($sformatf("CFG_PERIOD write on F %0d of the first frame: reads %0d, next frame gap %0d",
                                  at, p.period_after, p.next_gap));
       end
       default: ;
     endcase
   end
-  $display("MEET-COUNT STOP %0d, setting write %0d points in the cycle of the first preparation",
-           met_stop, met_setting);
-  if (met_stop == 0 || met_setting == 0) dv_fail_late("a request never met the preparation in the same cycle");
+  $display("MEET-COUNT STOP %0d on F - 1, setting write %0d on F - 6", met_stop, met_setting);
+  if (met_stop == 0 || met_setting == 0) dv_fail_late("no point on the boundary edge");
 endtask
 
 // ----------------------------------------------------------------------------
 // Setting write, CFG_LOCK set and STOP against the next preparation
 // ----------------------------------------------------------------------------
 // While running, frame k + 1 is prepared a fixed number of edges after the
-// last fire of frame k (lone last-of-shot at a fixed time, buffers free).
-// No port shows that edge. A setting write that meets it is not seen, the
-// table says, and neither are CFG_LOCK and STOP, so the three must switch
-// at one offset, which is taken as the preparation's edge.
+// last fire X of frame k (lone last-of-shot at a fixed time, buffers free),
+// and fired on F = X + its CFG_PERIOD. A setting write or a CFG_LOCK write
+// on edge W is taken by frame k + 1 when W <= X and not when W >= F - 6,
+// and between them the order is free, so each must switch once inside that
+// window. A STOP on edge A lets frame k + 1 run exactly when F <= A + 1.
 localparam MEET_LOCK = 3;
 
 typedef struct {
@@ -3445,19 +3478,27 @@ endtask
 
 // STOP at last fire + offset: the next frame runs whole or not at all
 task automatic meet_next_stop(input int offset, output bit seen, output int op);
-  int shots, first, last, fires;
+  int shots, first, last, fires, due;
   logic [31:0] v;
   bit err;
   shots = int'(cfg_now.shots);
   first = (meet_fires / shots) * shots;
   meet_wait_fires(first + shots);
   last = meet_fire_edge[first+shots-1];
+  due  = last + meet_period_reg;
   meet_transfer_at(last + offset, 1, MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP, v, err, op);
   if (op < 0 || err) dv_fail($sformatf("STOP at last fire + %0d not made", offset));
   stop_and_drain();
   fires = meet_fires - (first + shots);
   if (fires != 0 && fires != shots)
     dv_fail_late($sformatf("STOP %0d edges from last fire: %0d fires of the next frame", offset, fires));
+  if (fires != 0 && meet_fire_edge[first+shots] != due)
+    dv_fail_late($sformatf("STOP %0d edges from last fire: next frame fired on last fire + %0d, + %0d expected",
+                           offset, meet_fire_edge[first+shots] - last, meet_period_reg));
+  if ((fires != 0) != (op - due >= MEET_STOP_RUNS))
+    dv_fail_late($sformatf("STOP on F %s of the next frame: %0d fires, %0d expected",
+                           edge_image(op - due), fires,
+                           (op - due >= MEET_STOP_RUNS) ? shots : 0));
   seen = (fires == 0);
   op   = op - last;
   start_run();
@@ -3479,16 +3520,16 @@ task automatic meet_next(input int kind, input int offset);
 endtask
 
 task automatic case_meet_prepare_next();
-  int low, high, prepare, boundary[4], met[4];
+  int low, high, boundary[4], met[4], window_end;
   mdt_cfg_t cfg;
   cfg = meet_cfg();
   meet_setup(cfg);
   meet_period_reg = MEET_OLD_PERIOD;
   start_run();
 
-  // search for the switch of the setting write between a fire and 400 later
+  // search for the switch of the setting write between a fire and 300 later
   low  = 3;
-  high = 400;
+  high = MEET_OLD_PERIOD - MEET_SETTING_LATE;
   while (high - low > 1) begin
     bit seen;
     int op, mid;
@@ -3499,17 +3540,26 @@ task automatic case_meet_prepare_next();
   end
   $display("MEET setting write seen at last fire + %0d, not at + %0d", low, high);
 
-  for (int offset = high - 4; offset <= high + 4; offset++) begin
+  // around the switch, at the latest edge of the free window and after it
+  for (int offset = high - 3; offset <= high + 3; offset++) begin
     meet_next(MEET_SETTING, offset);
     meet_next(MEET_LOCK, offset);
-    meet_next(MEET_STOP, offset);
   end
+  for (int offset = MEET_OLD_PERIOD - MEET_SETTING_LATE - 1;
+       offset <= MEET_OLD_PERIOD - MEET_SETTING_LATE + 1; offset++) begin
+    meet_next(MEET_SETTING, offset);
+    meet_next(MEET_LOCK, offset);
+  end
+
+  // STOP around the first fire of the next frame and around the switch
+  for (int offset = -3; offset <= 1; offset++) meet_next(MEET_STOP, meet_period_reg + offset);
+  meet_next(MEET_STOP, high);
   stop_and_drain();
   final_checks(frames_checked);
 
   foreach (boundary[k]) boundary[k] = 0;
   foreach (met[k]) met[k] = 0;
-  for (int kind = MEET_STOP; kind <= MEET_LOCK; kind++) begin
+  for (int kind = MEET_SETTING; kind <= MEET_LOCK; kind++) begin
     int offsets[$];
     bit unseen[$];
     foreach (meet_nexts[i])
@@ -3520,20 +3570,17 @@ task automatic case_meet_prepare_next();
     if (!meet_split(offsets, unseen, boundary[kind]))
       dv_fail_late($sformatf("kind %0d at the next preparation does not switch once", kind));
   end
-  prepare = boundary[MEET_SETTING];
-  foreach (meet_nexts[i]) met[meet_nexts[i].kind] += (meet_nexts[i].at == prepare);
-  $display("MEET-EDGES next preparation on last fire + %0d; STOP switches at + %0d, CFG_LOCK at + %0d",
-           prepare, boundary[MEET_STOP], boundary[MEET_LOCK]);
-  $display("MEET-COUNT setting write %0d, CFG_LOCK %0d, STOP %0d points in the cycle of the next preparation",
-           met[MEET_SETTING], met[MEET_LOCK], met[MEET_STOP]);
-  if (boundary[MEET_LOCK] != prepare)
-    dv_fail_late($sformatf("CFG_LOCK set switches at last fire + %0d, the setting write at + %0d",
-                           boundary[MEET_LOCK], prepare));
-  if (boundary[MEET_STOP] != prepare)
-    dv_fail_late($sformatf("STOP switches at last fire + %0d, the setting write at + %0d",
-                           boundary[MEET_STOP], prepare));
-  if (met[MEET_SETTING] == 0 || met[MEET_LOCK] == 0 || met[MEET_STOP] == 0)
-    dv_fail_late("a request never met the next preparation in the same cycle");
+  foreach (meet_nexts[i]) met[meet_nexts[i].kind] += (meet_nexts[i].at == boundary[MEET_SETTING]);
+  $display("MEET-EDGES setting write taken up to last fire + %0d, CFG_LOCK up to + %0d, window + 1 to + %0d",
+           boundary[MEET_SETTING] - 1, boundary[MEET_LOCK] - 1, MEET_OLD_PERIOD - MEET_SETTING_LATE);
+  $display("MEET-COUNT setting write %0d, CFG_LOCK %0d points on the switch edge", met[MEET_SETTING],
+           met[MEET_LOCK]);
+  window_end = MEET_OLD_PERIOD - MEET_SETTING_LATE;
+  for (int kind = MEET_SETTING; kind <= MEET_LOCK; kind++)
+    if (boundary[kind] < 1 || boundary[kind] > window_end)
+      dv_fail_late($sformatf("%s switches at last fire + %0d, outside + 1 to + %0d",
+                             (kind == MEET_LOCK) ? "CFG_LOCK" : "setting write", boundary[kind],
+                             window_end));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -3704,11 +3751,14 @@ task automatic case_meet_template();
   job_end   = end_read - 1 - lag;
   $display("MEET-EDGES template job from last fire + %0d to + %0d (TPL_JOB read thresholds %0d and %0d, STATUS read lag %0d)",
            job_start, job_end, start_read, end_read, lag);
+  if (lag != MEET_READ_LAG)
+    dv_fail_late($sformatf("STATUS read lag %0d, TPL_JOB read %0d edges late specified", lag,
+                           MEET_READ_LAG));
 
-  // A LOAD_TPL is refused while the job runs, up to the cycle that ends
-  // it. In the cycle in which the job starts either outcome is taken, and
-  // the frame's records, already compared with the model, show that an
-  // accepted one was read by the job.
+  // A LOAD_TPL on edge A is refused exactly when TPL_JOB is high after
+  // edge A - 1, so one on the edge on which the job starts is taken, and
+  // the frame's records, already compared with the model, show that the
+  // job read it.
   met_start = 0;
   met_end   = 0;
   foreach (meet_tpls[i])
@@ -3721,7 +3771,7 @@ task automatic case_meet_template();
       else met_start += (at == 0);
       $display("MEET LOAD_TPL %0d edges from the job %s: %s", at, meet_tpls[i].late ? "end" : "start",
                meet_tpls[i].refused ? "refused" : "taken");
-      if (meet_tpls[i].refused != busy && (meet_tpls[i].late || at != 0))
+      if (meet_tpls[i].refused != busy)
         dv_fail_late($sformatf("LOAD_TPL %0d edges from the template job %s: %s, %s expected", at,
                                meet_tpls[i].late ? "end" : "start",
                                meet_tpls[i].refused ? "PSLVERR" : "taken",
