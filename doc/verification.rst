@@ -1017,47 +1017,55 @@ meet_response              One burst at a time is answered with SLVERR,
                            STAT_AXI_ERR and RING_HEAD (the thresholds), a
                            W1C write of AXI_ERR, CLR_STAT and a RING_TAIL
                            write of the records read since the last one.
-                           AXI_ERR must stay set after a W1C write on or
-                           before its raise edge and be clear after a later
-                           one. STAT_AXI_ERR (at least 4 before) must read
-                           1 after a CLR_STAT before the count edge and 0
-                           after one on or after it. After a RING_TAIL
-                           write RING_TAIL must read the written value and
-                           RING_HEAD the value after the response. A
-                           RING_HEAD read or RING_TAIL write is kept only
-                           when no other response comes within 12 edges
-                           before the armed one or before the RING_HEAD
-                           read after it. One more frame after a CLR_STAT
-                           while idle for the statistics checks.
+                           With the B handshake on edge B the measured
+                           edges must be those of the specification: irq 2
+                           edges behind a raise and a W1C write, AXI_ERR
+                           raised on B + 1, STAT_AXI_ERR counting on B + 2,
+                           RING_HEAD moving on B and a read lag of 1 for
+                           all three. AXI_ERR must stay set after a W1C
+                           write on or before its raise edge and be clear
+                           after a later one. After a CLR_STAT on edge A
+                           STAT_AXI_ERR must read 1 and SNAP_AXI_ERR the
+                           count before the response when A <= B + 1, and
+                           0 and that count plus 1 otherwise. After a
+                           RING_TAIL write RING_TAIL must read the written
+                           value and RING_HEAD the value after the
+                           response. A RING_HEAD read or RING_TAIL write is
+                           kept only when no other response comes within
+                           12 edges before the armed one or before the
+                           RING_HEAD read after it. One more frame after a
+                           CLR_STAT while idle for the statistics checks.
 meet_prepare_first         After a reset the settings, the ring and RUN are
                            written in the sweep, so the first frame is
                            prepared when the sweep ends and STATUS.BUSY
-                           rises with it. The read lag comes from reads of
-                           IRQ_STATUS around 12 error responses first. Nine
-                           edges around the first BUSY seen by reads back to
-                           back, each with a reset for each of: a STATUS
-                           read (the BUSY threshold gives the preparation
-                           edge), STOP (a whole frame of 4 shots on or after
-                           the preparation edge, no fire before it) and a
-                           CFG_PERIOD write from 300 to 400 (a first fire
-                           gap of 300 on or after the preparation edge and
-                           400 before it, CFG_PERIOD reading 400 and a gap
-                           of 400 in the second frame).
+                           rises with it. A scout run gives the RUN edge
+                           R, the first BUSY read and the first fire F,
+                           which must be at least R + 8. With a reset for
+                           each point: STATUS reads on five edges around
+                           the first BUSY read (the threshold less 2 gives
+                           the preparation edge), STOP on F - 3 to F + 1
+                           (no fire for A <= F - 2, a whole frame of 4
+                           shots otherwise) and a CFG_PERIOD write from 300
+                           to 400 on F - 8 to F - 4 (a first fire gap of
+                           300 from F - 6 on, 300 or 400 before, CFG_PERIOD
+                           reading 400 and a gap of 400 in the second
+                           frame).
 meet_prepare_next          While running, the next frame is prepared a
-                           fixed time after the last fire of a frame, which
-                           no port shows. A search finds the offset from
-                           the last fire from which a CFG_PERIOD write is no
-                           longer taken by the next frame. At nine offsets
-                           around it: a CFG_PERIOD write, CFG_LOCK set after
-                           a CFG_PERIOD write that the last snapshot does
-                           not hold (the next frame has the new period when
-                           the lock came too late and the last one
-                           otherwise, and the frame after it repeats the
-                           snapshot under the lock), and STOP (the next
-                           frame runs whole or not at all). Section 12 has
-                           none of the three seen by a preparation in its
-                           cycle, so all three must switch at one offset,
-                           which is taken as the preparation edge.
+                           fixed time after the last fire X of a frame and
+                           fired on F = X + CFG_PERIOD. A search finds the
+                           offset from X from which a CFG_PERIOD write is
+                           no longer taken by the next frame. At seven
+                           offsets around it and at F - 7 to F - 5 of a
+                           300-cycle frame: a CFG_PERIOD write, and
+                           CFG_LOCK set after a CFG_PERIOD write that the
+                           last snapshot does not hold (the next frame has
+                           the new period when the lock came too late and
+                           the last one otherwise, and the frame after it
+                           repeats the snapshot under the lock). Each must
+                           switch once, after X and no later than F - 6.
+                           STOP on F - 3 to F + 1 and on the switch edge:
+                           the next frame must run whole, on F, exactly
+                           when A >= F - 1, and not at all otherwise.
 meet_template              CODED, two 32-chip templates that LOAD_TPL swaps.
                            A LOAD_TPL while frame k acquires makes the
                            spectrum stale, so frame k + 1 gets a template
@@ -1075,16 +1083,124 @@ meet_template              CODED, two 32-chip templates that LOAD_TPL swaps.
                            which buffer the job read.
 ========================== =================================================
 
-Three pairs of section 12 are not forced. The cycle in which a lane offers
+Three rows of section 12 are not forced. The cycle in which a lane offers
 a record is not seen at the ports, so no case can tell whether the records
 of the two lanes met, although the symmetric channels of tdc_distinct_rate
-and of the meet cases make it likely. RUN can meet a preparation only while
-the block is running, where RUN is ignored. The ring-full check's use of
-the new RING_TAIL from the next cycle matters only for a record that
-reaches the head of the record FIFO in that cycle with the ring full, and
-that cycle is not seen at the ports either. meet_template does not check
-that a LOAD_TPL taken before a job start leaves the spectrum stale, because
-every point loads the next template before the next frame.
+and of the meet cases make it likely. The ring-full check of a record is
+made when the record is at the head of the record FIFO, which is not seen
+at the ports, and the specification leaves the outcome free for a record
+that reaches the head within a few cycles of a RING_TAIL write. The window
+between X and F - 6 of a setting or CFG_LOCK write is free, so
+meet_prepare_next checks only that the switch lies inside it.
+meet_template does not check that a LOAD_TPL taken before a job start
+leaves the spectrum stale, because every point loads the next template
+before the next frame. It requires a LOAD_TPL on the edge on which the job
+starts to be taken, because the specification refuses one only when
+STATUS.TPL_JOB is high after the edge before its access phase, and it
+requires the STATUS read lag of 1 of the specification.
+
+The cases of the following table place a CLR_STAT or a STOP on a chosen
+edge against a port event and check the outcome that the Interface
+Specification, sections 6.3 and 10.4, states for that edge. A CLR_STAT
+point on edge A against an event seen on edge E is named by A - (E - d),
+where d is the counter's offset, so the event must count after the clear
+at -1 and +0 and be in the snapshot at +1. Each point reads the live
+counter well after the event and the SNAP_* register of its clear. Every
+CLR_STAT of these cases reads all seven snapshots, and the final checks
+take their sum off the expected live counts, so that the snapshots and the
+live count of every counter must add up to the events that the model and
+the frame records give. The edge of each event comes from the stimulus or
+from a scout run of the same stimulus, and each point checks that its
+event fell on the planned edge. The reads at E - d + 2 and E - d + 3 must
+show the old and the new count, and the interrupt cause of each counter
+must raise irq on the edge the specification gives. A STOP point on edge A
+against the first fire F of a prepared frame is named by A - F, and the
+frame must run with all its shots from -1 on and be cancelled before.
+The memory answers every burst 24 cycles after its last beat, without
+stalls.
+
+========================== =================================================
+Case                       Scenario and checks
+========================== =================================================
+ports_clr_drop             PULSE, 512 bins of 1 LSB, CFG_TDC_LAT 184,
+                           frames of one shot, which are admitted only with
+                           the lanes idle, channels 0 and 4. Channel 0 gets
+                           a run of events on distinct words, one a cycle.
+                           Scout shots with runs of 28 to 35 events give
+                           the shortest run that loses exactly one event,
+                           which is then its last event, on edge V. Points
+                           at -1, +0 and +1 twice, with d = -4, TDC_DROP
+                           raising irq on V + 6, and reads on V + 6 and
+                           V + 7. Then four frames with CH_OOG[4] read on
+                           Z + 4 (the previous frame's count) or Z + 5
+                           (the frame's own), where channel 4 gets 1 to 3
+                           out-of-gate events a frame, CH_RATE[0] giving
+                           one lost and the rest of the run accepted, and
+                           CH_RATE and CH_OOG unchanged by a CLR_STAT.
+ports_clr_steady           The same channels at 1,024 bins, frames of 4
+                           shots at CFG_PERIOD 400, every run of 48 events
+                           losing several, 8 frames. One CLR_STAT a shot on
+                           a phase that steps through the run. In every
+                           frame CH_RATE[0] must give the events sent, as
+                           counted from the stimulus, as accepted plus lost.
+                           The STAT_DROP snapshots plus the live count must
+                           equal the sum of the frame records' drop fields
+                           and of the lost halves of CH_RATE[0].
+ports_clr_frames           PULSE, 256 bins, 4 shots at CFG_PERIOD 300,
+                           channels 0 and 4. The burst whose first beat of
+                           a record has type 15 holds the frame record, and
+                           its B edge is known from its last beat. Points
+                           at -1, +0 and +1 twice with d = -1, FRAME_DONE
+                           raising irq on B + 3, reads on B + 3 and B + 4.
+ports_clr_tmo              As ports_clr_frames with channel 8 enabled and
+                           silent, so every shot times out. Points at -1,
+                           +0 and +1 twice against the fire F with
+                           d = -1,024, SHOT_TMO raising irq on F + 1,026,
+                           reads on F + 1,026 and F + 1,027.
+ports_clr_stall            The setting of ports_stop_busy. A scout gives
+                           the count edge F - H of the held frame B (H its
+                           stall field) against the last fire of frame A.
+                           Six points after a RUN each (d = 0), each
+                           checked against the F - H of its own run.
+ports_stop_empty           PULSE, 256 bins of 1 LSB, CFG_TDC_LAT 184, 4
+                           shots at CFG_PERIOD 400, channels 0 and 4, an
+                           echo in every shot and a dark last shot. A scout
+                           gives the first fire of frame B against the
+                           last fire of frame A. Points at -2 to +2, each
+                           after a RUN from idle. For a running frame B:
+                           its fire on the scouted edge, 8 fires in all, 2
+                           frame records, FRAME_DONE after frame A's and
+                           STATUS.BUSY high after frame A is done. For a
+                           cancelled one: 4 fires, 1 frame record, no
+                           FRAME_DONE after frame A's, BUSY low and both
+                           buffers FREE. In both: RUNNING low after the
+                           STOP, the first fire of every run at least 8
+                           edges after its RUN, consecutive frame numbers
+                           across the cancelled frame, and a last RUN of
+                           two frames.
+ports_stop_full            As ports_stop_empty with the last shot of every
+                           frame ending in a run of 36 events on distinct
+                           words, one a cycle, that leaves the FIFOs full
+                           when the shot closes (the first 16 never lost,
+                           the rest on bins where no record depends on
+                           them).
+ports_stop_busy            As ports_stop_empty at CFG_PERIOD 64, so frame
+                           B is held at admission while a lane processes
+                           frame A. A cancelled held frame must still
+                           count in STAT_STALL.
+========================== =================================================
+
+STAT_SAT and STAT_REC_DROP have no case in this list yet. The bench holds
+ports_clr_sat, which saturates one bin of channels 0 and 4 in every frame
+of 23 shots and places a CLR_STAT on Z - 1, Z, halfway, and on the AW edge
+of the frame record and one after it, and ports_clr_rdrop, which drops the
+frame record of every frame on a ring of two slots and places a CLR_STAT
+around the drop edge given by the irq rise. The first stopped at the TDC
+contract's rate check, which its runs of 184 events on one bin exceed and
+which it now turns off, and has not been run since. The second found irq
+already high, with only REC_DROP enabled, when it looked for the drop after
+the last fire of its first frame, so it never placed a point. Neither is a
+check of the design until it has run and its scout has been understood.
 
 The enabled channels are dealt alternately to the two lanes (Interface
 Specification, section 9), so a CODED frame with one enabled channel gives
