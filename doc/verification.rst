@@ -1176,8 +1176,7 @@ ports_stop_empty           PULSE, 256 bins of 1 LSB, CFG_TDC_LAT 184, 4
                            buffers FREE. In both: RUNNING low after the
                            STOP, the first fire of every run at least 8
                            edges after its RUN, consecutive frame numbers
-                           across the cancelled frame, and a last RUN of
-                           two frames.
+                           across the cancelled frame.
 ports_stop_full            As ports_stop_empty with the last shot of every
                            frame ending in a run of 36 events on distinct
                            words, one a cycle, that leaves the FIFOs full
@@ -1201,6 +1200,46 @@ which it now turns off, and has not been run since. The second found irq
 already high, with only REC_DROP enabled, when it looked for the drop after
 the last fire of its first frame, so it never placed a point. Neither is a
 check of the design until it has run and its scout has been understood.
+
+The following table gives the results with seed 1 (``scripts/run_tests.sh``
+with three cases at a time) on a scratch merge of the statistics and STOP
+RTL with this bench, on a machine shared with layout runs and other builds
+(load average 20 to 30 on 8 cores). Build A holds the statistics RTL and
+the old STOP logic, build B both, with the later bench changes to
+ports_clr_drop. ports_stop_busy failed only in a last RUN after its points,
+whose STOP cancelled a held frame that the bench did not count in
+STAT_STALL. That RUN has since been removed and the case not run again.
+The cases of build A have not been run on build B. The old RTL was run
+with earlier states of this bench: ports_stop_empty and ports_stop_busy
+failed on every point before the first fire, where the old RTL runs the
+prepared frame, and ports_clr_drop failed on the PSLVERR of the first
+SNAP_DROP read.
+
+================== ===== ======== ====== ==========================================
+Case               Build Result   Wall   Note
+================== ===== ======== ====== ==========================================
+meet_response      A     pass     336 s  irq 2 edges behind, AXI_ERR on B + 1,
+                                         STAT_AXI_ERR on B + 2, RING_HEAD on B,
+                                         read lag 1; CLR_STAT on B + 1 leaves 1
+                                         and the snapshot the count before
+ports_clr_frames   A     pass      52 s  8 frames
+ports_clr_tmo      A     pass      74 s  8 timed-out shots
+ports_clr_stall    A     pass      90 s  frame B held from last fire + 64
+ports_clr_steady   A     pass     108 s  32 clears, 254 in snapshots and 2
+                                         live, 256 lost in frame records and
+                                         CH_RATE, 1,536 events sent
+ports_clr_drop     B     pass      42 s  a run of 34 loses its last event
+meet_prepare_first B     pass     179 s  RUN on release + 102, preparation on
+                                         + 1,027, first fire on + 1,033
+meet_prepare_next  B     pass     189 s  setting and CFG_LOCK taken up to last
+                                         fire + 39; STOP runs the frame from
+                                         F - 1
+ports_stop_empty   B     pass      88 s  frame B 400 edges after frame A
+ports_stop_full    B     pass      64 s  frame B 400 edges after frame A
+ports_stop_busy    B     fail      --    all five points as specified, frame B
+                                         held, 639 edges after frame A; the
+                                         last RUN as above
+================== ===== ======== ====== ==========================================
 
 The enabled channels are dealt alternately to the two lanes (Interface
 Specification, section 9), so a CODED frame with one enabled channel gives

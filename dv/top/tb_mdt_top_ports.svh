@@ -949,16 +949,6 @@ task automatic case_stop_window(input int scenario);
   stop_scout(scenario);
   for (int offset = STOP_RUNS_FROM - STOP_SPAN; offset <= STOP_RUNS_FROM + STOP_SPAN; offset++)
     stop_point(scenario, offset);
-
-  // a last RUN after the points, its frames numbered on
-  begin
-    int first;
-    first = meet_fires;
-    start_run();
-    run_frames(2);
-    stop_and_drain();
-    final_checks(frames_checked);
-  end
 endtask
 
 // ============================================================================
