@@ -54,7 +54,8 @@ TOP_CASES += meet_response meet_prepare_first meet_prepare_next meet_template
 # STOP window against the first fire of a prepared frame
 TOP_CASES += ports_stop_empty ports_stop_full ports_stop_busy
 # Statistics clear against the counted events
-TOP_CASES += ports_clr_drop ports_clr_steady ports_clr_frames ports_clr_tmo ports_clr_stall
+TOP_CASES += ports_clr_drop ports_clr_steady ports_clr_frames ports_clr_tmo ports_clr_stall \
+             ports_clr_sat ports_clr_rdrop
 # Template job of a one-channel CODED frame
 TOP_CASES += tpl_one_channel_a tpl_one_channel_b
 TESTS += $(addprefix top.,$(TOP_CASES))
