@@ -113,6 +113,20 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       chain rounds that tie the other way lag 480 is no maximum and lag 483
       survives. The float check now counts a remover that the chain can
       take out of the candidates (Verification Plan, section 4).
+
+      Rounding every sample of a MULTI_EVENT CODED channel to the grid of
+      its exact values, Q = 2^(g + 4 + z), was worked out as a fix and is
+      not built (Transforms datasheet, section 7.2). A grid step fixed per
+      size must lie above twice the worst error bound over every plan the
+      hardware can run, and ``make chain-bound`` finds that bound at about
+      226,000 LSB at every size, so Q_min would be 2^19, above the range of
+      the samples. In every miss of the seven MULTI_EVENT cases above, the
+      channel's own bound (28.6 to 291 LSB) is also above Q / 2 (0.002 to
+      16 LSB), so no grid taken from the channel's plan would recover the
+      tie either. The misses are ties that the chain's rounding error
+      decides, and the figures are the same before and after this release
+      (seed 1 with ``make run-top.<case>``, and seeds 1 and 2 in the check
+      run of ``.ci/run``). Seeds 3 to 10 have not been run on this release.
 K9    The feedback delays of 32 and 64 samples of the transforms are still
       flops in the release RTL (commit cac5787, Transforms Datasheet,
       section 6). At 36 and 42 bits a sample they hold 1,152 to 2,688
@@ -127,45 +141,17 @@ K10   The check run misses its aim of half an hour. On an otherwise idle
       of commits 1205d3a and 9ac81ef took 41 and 48 minutes on a machine
       shared with synthesis and layout runs, and no later run has been
       timed on an idle machine.
-K11   A CLR_STAT one edge before STAT_AXI_ERR counts a SLVERR response
-      loses the count (``top.meet_response``, seed 1, commit 355c3d3).
-      Stimulus: a burst answered with SLVERR, the handshake on edge B, and
-      a CLR_STAT whose access phase ends on edge B + 1, with STAT_AXI_ERR
-      at 6. Expected: STAT_AXI_ERR reads 1, because the count lands on
-      edge B + 2. A read ending on edge B + 3 still shows the old count,
-      and a read two edges after a CLR_STAT already shows the clear, so
-      the read lag is at most 1 and the count cannot be earlier than
-      B + 2. Seen: STAT_AXI_ERR reads 0. A CLR_STAT on edge B + 2 or later
-      leaves 0 and one on edge B or earlier leaves 1, as the Interface
-      Specification, section 12, gives. The same response raises AXI_ERR
-      on edge B + 1 and moves RING_HEAD on edge B. A block that applies
-      CLR_STAT one edge after its access phase and reads STAT_AXI_ERR
-      with no lag shows the same at the ports, and then the two requests
-      meet inside it. The ports cannot tell these apart, so the table's
-      rule is taken at the APB access cycle.
-K12   A STOP one edge before a frame preparation does not stop it
-      (``top.meet_prepare_next`` and ``top.meet_prepare_first``, seed 1,
-      commit 355c3d3). Stimulus: while running, a STOP whose access phase
-      ends 39 edges after the last fire of a frame (dark last shot, lone
-      last-of-shot 31 cycles after the fire). A CFG_PERIOD write ending on
-      that edge is taken by the next frame and one ending 40 edges after
-      the fire is not, and CFG_LOCK switches at the same edge, so the next
-      frame is prepared on edge + 40. Expected: no next frame, because
-      only a preparation in the cycle of the STOP still happens. Seen: the
-      next frame runs all its shots. After reset with RUN written in the
-      sweep the same holds for the first preparation: STATUS.BUSY rises on
-      edge 1,027 after the release (read threshold 1,029, STATUS read lag
-      1), a CFG_PERIOD write ending on edge 1,026 is taken and one ending
-      on 1,027 is not, and a STOP ending on 1,026 still lets the frame run
-      its 4 shots. A STOP ending on edge 1,025 stops it. A block that
-      applies STOP one edge after its access phase shows the same at the
-      ports, and then the STOP meets the preparation inside it.
-K13   The final synthesis has not been run on the RTL of commit 4190626,
-      which changes the scheduler (the flush of a template job on a lane
-      with no channel, Design Review, CR-25). The figures of ``make
-      synth``, ``make synth-report``, ``make sta`` and ``make gls`` are
-      those of commit cac5787, whose RTL differs in ``mdt_sch_feed`` and
-      ``mdt_sch`` only (Synthesis and Timing, Gate-Level Simulation).
+K13   The final synthesis has not been run on the RTL of this release.
+      Since commit cac5787 the scheduler flushes a template job on a lane
+      with no channel (Design Review, CR-25), CLR_STAT copies the counters
+      into the SNAP_* registers (``mdt_reg``, ``mdt_reg_stat``) and a STOP
+      cancels the frames not yet fired (``mdt_sch``, ``mdt_seq``). The
+      figures of ``make synth``, ``make synth-report``, ``make sta`` and
+      ``make gls`` are those of commit cac5787 (Synthesis and Timing,
+      Gate-Level Simulation). The signal renames of the transforms, of
+      ``mdt_xsp`` and of the histogram engines are proved equivalent by
+      ``make equiv-names`` (Layout document, section 1.1) and change no
+      netlist.
 K14   No check run has passed on the final commit of this release
       candidate. ``.ci/run`` on a fresh clone of commit 25bc109 ended with
       315 passed, 4 failed, in 59 minutes: the mutant rows M07, M08 and
@@ -278,9 +264,7 @@ that are not failures of a stated target.
   65,536 frames or 2^32 events. The count up to the start value is not
   simulated, so a fault that shows only on the way to it is not caught. The
   saturated field cannot pass 32,768 in the shipped build (16 channels of
-  2,048 bins), so its limit is reached only in this way. The outcomes of two
-  requests in one cycle (Interface Specification, section 12) are not forced
-  by any top-level case. PPROT is random on every access of the top-level
+  2,048 bins), so its limit is reached only in this way. PPROT is random on every access of the top-level
   cases, but the gate-level testbench drives it at 2 on every access.
 - The laser model checks every fire against one period that the testbench
   sets, across STOP and RUN. While a settings change is pending the
@@ -306,18 +290,26 @@ that are not failures of a stated target.
   the saturation of the STAT_* counters at 2^32 - 1 and of the CH_RATE,
   CH_OOG and frame record fields at 65,535. PPROT is driven nonzero only in
   ``top.regs_spec``.
-- The meet cases force the outcomes of two requests in one cycle
-  (Interface Specification, section 12) at the top level, but they find
-  the edge of each internal event from the ports on two assumptions: irq
-  follows IRQ_STATUS by a fixed delay, and a register whose read right
-  behind a write sees the write has the read lag of IRQ_STATUS, because
-  such a read cannot tell a lag of 0 from 1 (Verification Plan, section 6). The preparation of a frame while
-  running is located only by the offset at which a setting write stops
-  being taken, so ``top.meet_prepare_next`` checks that CFG_LOCK and STOP
-  switch at the same offset, not the offset itself. The records of the two
-  lanes in one cycle, RUN against a preparation and the ring-full check's
-  use of a new RING_TAIL from the next cycle are not forced, for the
-  reasons given in the same section.
+- The cases of the concurrent-request tables (Interface Specification,
+  section 12) find the edge of an internal event from the ports, on the
+  read timing of section 10.4. The ring-full check of a record and the
+  order of two lanes' records in one cycle are not seen at the ports and
+  are not forced. For a setting or CFG_LOCK write, ``top.meet_prepare_next``
+  checks that the switch lies between X + 1 and F - 6 of a frame, and the
+  edge W <= X is not probed on its own. A cancelled frame whose template
+  job had already started has not been simulated: no unit or top-level
+  case produced one, and only the bounds of ``mdt_sch_chk`` and a cover
+  point of ``make formal-sch`` reach it. The cancelled-frame rows for a
+  withdrawn template job, NO_TPL and the discarded snapshot under CFG_LOCK,
+  the dither LFSR across a cancel and several TDC events lost on one edge
+  have no top-level case.
+- STAT_STALL counts a held frame when its hold begins. A held frame that a
+  STOP cancels has therefore counted on an edge that is not seen at the
+  ports, and its held cycles are in no frame record.
+- Which TDC events are lost beyond the specified rates depends on the
+  lanes' load, so the same stimulus loses events in some frames and not in
+  others. ``top.ports_clr_steady`` therefore counts the events sent from
+  its stimulus and the lost ones from CH_RATE and the frame records.
 - The laser model stops checking the shot spacing at every RUN of the
   top-level cases, so only ``top.stop_run_period`` checks that a RUN within
   CFG_PERIOD of the last fire waits for the period.
@@ -325,5 +317,12 @@ that are not failures of a stated target.
   a bench or model change that moves a listed figure, better or worse,
   makes the case fail until its row is updated.
 - The top-level cases last ran with seeds 3 to 10 of the random initial
-  state on commit fc552d5 (Verification Plan, section 6.1). The release
-  RTL (commit cac5787) has run them with seeds 1 and 2 only.
+  state on commit fc552d5 (Verification Plan, section 6.1). Later RTL has
+  run them with seeds 1 and 2 only.
+- The check run of ``.ci/run`` runs seed 1 of every case and seed 2 of the
+  CODED top-level cases only. Seed 2 of the other cases runs in ``make
+  check-seeds``, outside CI, so a fault that only the random initial state
+  of seed 2 shows in those cases is not found by CI.
+- The test runner ends a case after 1,200 s of wall time. On a heavily
+  loaded machine the longest instrumented top-level cases (about 180 s of
+  CPU time) can reach it, and they then fail.
