@@ -674,8 +674,9 @@ Bits    Name         Meaning
 1       SWEEP        reset sweep of the histogram banks in progress
 2       TPL_VALID    a template has been loaded since reset
 3       TPL_JOB      a template job is reading the committed template
-4       BUSY         a frame is prepared, acquiring or processing, or a record
-                     is queued or outstanding
+4       BUSY         a frame is prepared, acquiring or processing, a template
+                     job is queued or being fed, or a record is queued or
+                     outstanding
 10:8    BUF0         state of buffer 0: 0 FREE, 1 ACQ, 2 DRAIN, 3 READY, 4 PROC
 14:12   BUF1         state of buffer 1, same codes
 ======= ============ ============================================================

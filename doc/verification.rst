@@ -2069,13 +2069,13 @@ rtl/mdt_ffw.v                 all    as above
 rtl/mdt_fiv.v                 all    as above
 rtl/common/mdt_mul2.v         29     hold arm (branch); ``mul_en`` is tied
                                      high at every instance
-rtl/mdt_sch.v                 903    default arm of the buffer state (codes 5
+rtl/mdt_sch.v                 943    default arm of the buffer state (codes 5
                                      to 7 are never assigned)
 rtl/mdt_sch_feed.v            221    default arm of the feed state (as above)
-rtl/mdt_reg.v                 299,   word beyond the channels in CH_RATE and
-                              305    CH_OOG (branch); the 16 channels fill the
+rtl/mdt_reg.v                 300,   word beyond the channels in CH_RATE and
+                              306    CH_OOG (branch); the 16 channels fill the
                                      4-bit word index
-rtl/mdt_sch.v                 757    saturation of the saturated-bin count
+rtl/mdt_sch.v                 797    saturation of the saturated-bin count
                                      (branch); at most 16 x 2,048 bins can
                                      saturate in a frame
 rtl/mdt_wr.v                  188    saturation of the 7-bit record count
