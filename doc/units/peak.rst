@@ -508,10 +508,17 @@ tie_small         equal values among the smallest kept survivors, a larger
 sep_dense         a maximum every other lag at SEP 1 and 2 (128 survivors a
                   channel), 64 channels back to back with every summary
                   120 cycles ahead, four echoes each, ratio wait at most 8
+chain3            three maxima 2 bins apart inside SEP 8, 6 LSB apart in
+                  height, in every order and with equal pairs: the largest,
+                  or the nearer of equal ones, is the one survivor
+plateau_sep       a flat top with a sidelobe exactly SEP before its last
+                  sample (both kept), the first top sample one LSB higher
+                  (the sidelobe is removed) and a sidelobe inside SEP
+                  behind the top
 ================= ===========================================================
 
-The expected echoes of ``chains``, ``floor``, ``largest``, ``tie_small`` and
-the directed cases are also given in the bench itself, as constant lags or
+The expected echoes of ``chains``, ``floor``, ``largest``, ``tie_small``,
+``chain3``, ``plateau_sep`` and the directed cases are also given in the bench itself, as constant lags or
 by a direct evaluation of the separation rule (``chains``), and compared
 with the model.
 ``random_sep`` counts the candidates removed only by a removed candidate,

@@ -1134,6 +1134,68 @@ task automatic case_long_len();
   run_and_check();
 endtask
 
+// Three candidates 2 bins apart inside SEP 8 with heights 6 LSB apart: of
+// every pair the larger wins, so the largest survives whatever the order
+task automatic case_chain3();
+  pk_snap_t snap;
+  int none[$];
+  snap = snap_default(1);
+  snap.pksep = 8;
+  new_frame(snap);
+  spike_job('{3000, 3006, 3012}, '{300, 302, 304}, '{304});
+  spike_job('{3012, 3006, 3000}, '{300, 302, 304}, '{300});
+  spike_job('{3006, 3012, 3000}, '{300, 302, 304}, '{302});
+  spike_job('{3000, 3012, 3012}, '{300, 302, 304}, '{302});
+  spike_job('{3012, 3012, 3012}, '{300, 302, 304}, '{300});
+  run_and_check();
+endtask
+
+// A flat top is reported at its last sample, so a sidelobe exactly SEP
+// before that sample stays, and one step less apart it is removed
+task automatic case_plateau_sep();
+  pk_snap_t snap;
+  pk_job job;
+  snap = snap_default(0);
+  snap.coded = 1;
+  snap.pksep = 4;
+  new_frame(snap);
+
+  // equal top at 100 and 101, sidelobe at 97
+  job = job_default(0);
+  job.len = 40;
+  job.data[97]  = 3000;
+  job.data[99]  = 2500;
+  job.data[100] = 5000;
+  job.data[101] = 5000;
+  job.data[102] = 2501;
+  add_job(job);
+  expect_lags(0, '{97, 101});
+
+  // the first sample one LSB higher moves the candidate to 100, which
+  // removes the sidelobe; the vertex still rounds to bin 101
+  job = job_default(1);
+  job.len = 40;
+  job.data[97]  = 3000;
+  job.data[99]  = 2500;
+  job.data[100] = 5002;
+  job.data[101] = 4999;
+  job.data[102] = 2501;
+  add_job(job);
+  expect_lags(1, '{101});
+
+  // equal top again, sidelobe 3 bins behind its last sample
+  job = job_default(2);
+  job.len = 40;
+  job.data[99]  = 2500;
+  job.data[100] = 5000;
+  job.data[101] = 5000;
+  job.data[102] = 2501;
+  job.data[104] = 3000;
+  add_job(job);
+  expect_lags(2, '{101});
+  run_and_check();
+endtask
+
 task automatic run_case(string name);
   case (name)
     "long_len": case_long_len();
@@ -1170,6 +1232,8 @@ task automatic run_case(string name);
     "largest": case_largest();
     "tie_small": case_tie_small();
     "sep_dense": case_sep_dense();
+    "chain3": case_chain3();
+    "plateau_sep": case_plateau_sep();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -20,4 +20,4 @@ TESTS += pk.single pk.double pk.tie pk.many pk.edges pk.coded_lag pk.long_len pk
          pk.random_256 pk.random_512 pk.random_1024 pk.random_2048 pk.random_gaps \
          pk.random_mixed pk.b2b_256 pk.b2b_fir_early pk.reset_mid pk.float \
          pk.random_coarse pk.late_info pk.chains pk.random_sep pk.floor \
-         pk.exponents pk.largest pk.tie_small pk.sep_dense
+         pk.exponents pk.largest pk.tie_small pk.sep_dense pk.chain3 pk.plateau_sep
