@@ -264,3 +264,48 @@ CR-25 A CODED frame with one enabled channel fed    data         The feeder of a
       a template spectrum formed with the next
       job's settings
 ===== ============================================= ============ =========================================== ==============================================================
+
+6 Findings of Revision 3
+========================
+
+The specification was revised because CODED ranging at the top level
+missed the 99 % target on selections between equal or nearly equal
+heights, a counter increment could be lost against CLR_STAT, and a STOP
+could let a prepared frame run or not depending on its preparation time. A
+first draft used a selection tolerance, a clear rule stated inside the
+block and a STOP window against the preparation, and was reviewed against
+the requirements.
+
+The following table lists the findings of the revision.
+
+===== ============================================= ============ =========================================== ==============================================================
+Id    Failing case                                  Severity     Fix                                         Test or run
+===== ============================================= ============ =========================================== ==============================================================
+R3-1  0/1 code at 2,048 bins in MULTI_EVENT, g =    missed       Grid rounding to Q = 2^(g + 4 + z) was      ``make chain-bound`` (worst bound and Q_min per size against
+      -1: exact heights are multiples of 8 LSB, so  target       worked out and is not built: a step fixed   the stated table), the float check of the seven cases (``make
+      a tolerance or quantum of 8 puts every tie or              per size is 2^19, above the sample range,   run-top.<case>``)
+      one-count difference on its boundary, and the              and in every miss of the seven MULTI_EVENT
+      chain's error bound varies seven-fold between              cases of known issue K8 the channel's own
+      channels                                                   bound is above Q / 2 (Transforms datasheet,
+                                                                 section 7.2). The ties stay listed (K8)
+R3-2  SEP 8, candidates at lags 300, 302 and 304    missed       No margin. The total order (larger height   ``pk.chain3``, ``pk.chains``, ``pk.random_sep``
+      with heights 1,000, 1,006 and 1,012 and a     target       first, then the nearer lag) decides, as
+      margin of 8: each removes the next and                     before
+      nothing survives
+R3-3  Float c[500] = c[501] = 1,600, hardware 1,602 missed       Plateau rule unchanged (the last sample of  ``pk.plateau_sep``, ``pk.coded_plateau``
+      and 1,599: the candidate moves from lag 501   target       a flat top). Without a grid the hardware's
+      to 500, and a sidelobe at 497 falls inside                 choice stays with the chain's rounding (K8)
+      the separation in hardware only
+R3-4  SLVERR counted one edge after a CLR_STAT: the statistics   CLR_STAT copies every STAT_* counter into   ``top.ports_clr_drop``, ``_steady``, ``_frames``, ``_tmo``,
+      count was lost, and a read followed by a      corrupted    its SNAP_* register on the edge it clears   ``_stall``, ``_sat``, ``_rdrop``, ``top.meet_response``,
+      CLR_STAT ten cycles later lost the drops in                it, the increment in flight included, and   ``reg.stat``, ``a_clear_keeps_increment`` of ``mdt_reg_chk``
+      between                                                    each counter's boundary against the
+                                                                 CLR_STAT access phase is given in port
+                                                                 edges (Interface Specification, section
+                                                                 10.4)
+R3-5  With 16 events queued, or with the buffer     extra frame  A STOP seen on edge A cancels every frame   ``top.ports_stop_empty``, ``_full``, ``_busy``,
+      still being processed, the next preparation                whose first fire strobe is not seen by edge ``top.meet_prepare_first``, ``top.meet_prepare_next``,
+      moves by tens to thousands of cycles, so a                 A + 1 (Interface Specification, section     ``sch.random``, ``make formal-sch``
+      STOP at a fixed offset stops the frame in one              6.3)
+      case and not in the other
+===== ============================================= ============ =========================================== ==============================================================
