@@ -40,7 +40,11 @@ filter or a coded template, reports up to four echoes per channel and writes
   separation, the four largest echoes in range order, parabolic interpolation
   to 1/256 bin, SNR, the channel's gain exponent and flags.
 - APB4 register file with shadowed settings, two template buffers in one
-  two-port RAM, statistics and one level interrupt.
+  two-port RAM, statistics whose clear copies every counter into a snapshot
+  register on the same edge, and one level interrupt.
+- RUN and STOP at the ports: a STOP cancels every frame whose first fire
+  has not been issued, and every request that can meet another on a
+  register or a frame has its outcome stated against the port edges.
 - AXI4 64-bit write master with up to eight bursts outstanding.
 
 ## 2 Documents
@@ -120,12 +124,17 @@ The following table lists the make targets.
 ## 4 Measured results
 
 The following figures were measured by the named targets. Misses are
-listed in the known-issues document. The RTL of commit cac5787 changed
-once since, in the scheduler only (commit 4190626): a lane with no channel
-now flushes a template job fed to it (Design Review, CR-25). Figures that
-name commit cac5787 or 955dc2c were measured before that change, and
-synthesis, timing, gate-level simulation and the layout of `mdt_sch` have
-not been run on it.
+listed in the known-issues document. Since the release RTL of commit
+cac5787 the scheduler flushes a template job fed to a lane with no channel
+(commit 4190626, Design Review, CR-25), CLR_STAT copies the counters into
+the SNAP_* registers (`mdt_reg`, `mdt_reg_stat`) and a STOP cancels the
+frames not yet fired (`mdt_sch`, `mdt_seq`). The internal signals of the
+transforms, of `mdt_xsp` and of the histogram engines were renamed, and
+`make equiv-names` proves each renamed module equivalent to its RTL before
+the rename (Layout, section 1.1). Figures that name commit cac5787 or
+955dc2c were measured before these changes, and synthesis, timing,
+gate-level simulation and the layouts of `mdt_reg`, `mdt_sch` and `mdt_seq`
+have not been run on them (known issue K13).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -136,7 +145,7 @@ not been run on it.
 | Pile-up output against float64 | within 2 LSB | 1.033 LSB worst over the 359,220 live bins compared at the unit outputs (seed 1, commit 955dc2c, release RTL), 1.027 LSB over 354,736 bins on commit 06b1ab9. 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (both commits) | `make run-pil.sweep` (part of `make test-pil`) |
 | Events lost at 16 channels, one event per 4 cycles each with 4-event bursts, all on one bin | none | none in the `hst` cases at the specified rate and in `top.rate_burst` (1,920 events a frame on each of the 16 channels). Seed 1 on commit 955dc2c (release RTL), seeds 3 to 6 on commit 590c61c (`top.rate_burst`) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
 | Histogram totals against accepted events | equal exactly | every bin read equals the scoreboard's count of accepted events in every `hst` case, and CH_RATE of every channel equals the 1,920 events sent a frame in `top.rate_burst`. Seed 1 on commit 955dc2c (release RTL) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
-| Range within 1/16 bin of the float model, detections at peak SNR of 10 or more, misses printed | at least 99 % of detections | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131, seeds 3 to 6, commit 590c61c). Peak unit 384 of 384 (commits a8f2cf7 and 955dc2c). CODED lane model 150 of 150 (commit fc947cd). CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips (seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef), 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %, seeds 1 and 2, commit fc552d5) and 99.5 % with chips of random height (commit 590c61c). Every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8) | `make test-top`, `make test-pk`, `make test-lmodel` |
+| Range within 1/16 bin of the float model, detections at peak SNR of 10 or more, misses printed | at least 99 % of detections | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131, seeds 3 to 6, commit 590c61c). Peak unit 384 of 384 (commits a8f2cf7 and 955dc2c). CODED lane model 150 of 150 (commit fc947cd). CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips (seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef), 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %, seeds 1 and 2, commit fc552d5) and 99.5 % with chips of random height (commit 590c61c). Every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8). The same figures with seed 1 on the RTL of this release; rounding to the grid of exact values was worked out and is not built, because the chain's error is above half the grid in every miss (Transforms datasheet, section 7.2) | `make test-top`, `make test-pk`, `make test-lmodel` |
 | Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 99.5 % of lines (1,857 of 1,866), 99.8 % of branches (1,228 of 1,230), every cover point hit, from 574 coverage files of 287 cases, the fourteen listed known failures included with their matched failure lines (the coverage files of `.ci/run` on a fresh clone of commit 25bc109, reported with the exclusions of commit ecb2bdf); 1,856 of 1,865 and 1,227 of 1,230 in the passing run of commit 9ac81ef | `make check` (instrumented runs, then `make coverage-report`) |
 | Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by a case that passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` on a fresh clone of commit 9ac81ef) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 837,016 cells, 96,826 flip-flops, 20.64 mm2 with 7.82 mm2 of SRAM macros (commit cac5787, the release RTL) | `make synth`, `make synth-report` |
