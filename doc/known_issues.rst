@@ -134,13 +134,14 @@ K9    The feedback delays of 32 and 64 samples of the transforms are still
       would add two cycles of latency each. Moving them needs a smaller macro rule in the
       wrapper and is not done. The bit counts follow from the sample
       widths, and no make target reports the area of these delays alone.
-K10   The check run misses its aim of half an hour. On an otherwise idle
-      8-core machine ``.ci/run`` (``make check``) took 26 minutes on commit
-      331ad69 (265 passed) and 32 minutes on commit de7554b (279 passed).
-      The suite has grown since (311 passed on commit 9ac81ef). The runs
-      of commits 1205d3a and 9ac81ef took 41 and 48 minutes on a machine
-      shared with synthesis and layout runs, and no later run has been
-      timed on an idle machine.
+K10   The check run has not been timed on an otherwise idle 8-core
+      machine since its present scheme (seed 1 for every case, seeds 1 and
+      2 for the CODED top-level cases, each mutant against its cases in
+      ``dv/mutants/cases.tsv``, every step under one job server). On two
+      cores (``taskset -c 0,1``) ``.ci/run`` on a fresh clone of commit
+      214709d took 95 minutes against the 100 allowed, with 319 passed, 0
+      failed, so the margin is 5 minutes. Before the scheme it took 31
+      minutes on commit 1e4b2ae on eight idle cores.
 K13   The final synthesis has not been run on the RTL of this release.
       Since commit cac5787 the scheduler flushes a template job on a lane
       with no channel (Design Review, CR-25), CLR_STAT copies the counters
