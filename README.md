@@ -146,8 +146,8 @@ have not been run on them (known issue K13).
 | Events lost at 16 channels, one event per 4 cycles each with 4-event bursts, all on one bin | none | none in the `hst` cases at the specified rate and in `top.rate_burst` (1,920 events a frame on each of the 16 channels). Seed 1 on commit 955dc2c (release RTL), seeds 3 to 6 on commit 590c61c (`top.rate_burst`) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
 | Histogram totals against accepted events | equal exactly | every bin read equals the scoreboard's count of accepted events in every `hst` case, and CH_RATE of every channel equals the 1,920 events sent a frame in `top.rate_burst`. Seed 1 on commit 955dc2c (release RTL) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
 | Range within 1/16 bin of the float model, detections at peak SNR of 10 or more, misses printed | at least 99 % of detections | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131, seeds 3 to 6, commit 590c61c). Peak unit 384 of 384 (commits a8f2cf7 and 955dc2c). CODED lane model 150 of 150 (commit fc947cd). CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips (seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef), 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %, seeds 1 and 2, commit fc552d5) and 99.5 % with chips of random height (commit 590c61c). Every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8). The same figures with seed 1 on the RTL of this release; rounding to the grid of exact values was worked out and is not built, because the chain's error is above half the grid in every miss (Transforms datasheet, section 7.2) | `make test-top`, `make test-pk`, `make test-lmodel` |
-| Code coverage of the shipped RTL, every case with two seeds | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 99.5 % of lines (1,857 of 1,866), 99.8 % of branches (1,228 of 1,230), every cover point hit, from 574 coverage files of 287 cases, the fourteen listed known failures included with their matched failure lines (the coverage files of `.ci/run` on a fresh clone of commit 25bc109, reported with the exclusions of commit ecb2bdf); 1,856 of 1,865 and 1,227 of 1,230 in the passing run of commit 9ac81ef | `make check` (instrumented runs, then `make coverage-report`) |
-| Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by a case that passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` on a fresh clone of commit 9ac81ef) | `make mutants` |
+| Code coverage of the shipped RTL | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 99.5 % of lines (1,857 of 1,866), 99.8 % of branches (1,228 of 1,230), every cover point hit, from 312 coverage files of 287 cases (seed 1, and seeds 1 and 2 of the 25 CODED top-level cases), the fourteen listed known failures included with their matched failure lines (`.ci/run` under `taskset -c 0,1` on a fresh clone of commit 214709d). With two seeds of every case: the same line and branch counts on commit 25bc109 with the exclusions of commit ecb2bdf | `make check` (instrumented runs, then `make coverage-report`) |
+| Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by its case in `dv/mutants/cases.tsv` after that case passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` under `taskset -c 0,1` on a fresh clone of commit 214709d) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 837,016 cells, 96,826 flip-flops, 20.64 mm2 with 7.82 mm2 of SRAM macros (commit cac5787, the release RTL) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns (margin before placement, Synthesis and Timing, section 3) | 3.669 ns slow corner, 9.007 ns fast corner, no register path under 3 ns. Worst port path 1.552 ns (penable to pslverr). No untimed path apart from the waived SRAM test inputs (commit cac5787). With the checks and SDC of commit 955dc2c and later the same netlist keeps these slacks, passes the flop-input checks of `mdt_reg` and `mdt_wr` and meets recovery from the reset synchronizer by 11.806 ns (Synthesis and Timing, section 3.6) | `make sta` |
 | Layout at 80 MHz, slow and fast corners, separate minimum and maximum delays on every port | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Met: `mdt_seq` (commit bfeea76), `mdt_reg` (cac5787), and all twelve blocks of the transforms: the plan engine `sdf_plan` (915bd48), the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl` (4565536), the feedback stages `sdf_ffw_bf6`, `sdf_ffw_bf9` and `sdf_ffw_bf10` and the twiddle slot `sdf_ffw_tw4` (955dc2c), and `sdf_fiv_bf6`, `sdf_fiv_bf10` (second run), `sdf_ffw_tw3`, `sdf_fiv_tw3` and `sdf_fiv_tw4` (cc60fb4), on RTL of these units unchanged since; worst setup 0.170 ns and worst hold 0.115 ns of these runs. `mdt_sch` (bfeea76) and `mdt_pil` (f1eb69d) met on earlier RTL of their units, which has changed since. Missed: `mdt_wr` fourth run, setup -0.144 ns, hold -0.339 ns slow and -0.180 ns fast, every net routed and no DRC violation (6a198d8, listed after two missed runs; its fifth run was lost with the machine). `mdt_xsp` first run, hold -0.003 ns at the fast corner, every net routed and no DRC violation (cc60fb4; its next run takes a 0.4 ns hold margin). No figures yet: `mdt_tdc`, `mdt_fir`, `mdt_pk` and `mdt_hst` (Layout, section 6, known issue K6) | `make pnr`, `make pnr-report` |
