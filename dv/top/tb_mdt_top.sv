@@ -798,6 +798,13 @@ module tb_mdt_top;
   // Every fire belongs to a frame with its frame record, and the counters
   // agree. The fires must end exactly at the first shot of the next frame,
   // so a frame cut short without its frame record or a stray fire fails.
+  // STOP commands taken, each of which may cancel a frame held at admission
+  int stop_writes = 0;
+  always @(posedge clk)
+    if (psel && penable && pready && pwrite && !pslverr && paddr[11:0] == MDT_ADDR_CMD &&
+        pwdata[MDT_CMD_STOP])
+      stop_writes++;
+
   task automatic final_checks(input int stat_frames_expected);
     logic [31:0] v;
     int fires;
@@ -827,10 +834,13 @@ module tb_mdt_top;
     u_apb.rd(MDT_ADDR_STAT_SAT, v);
     if (!allow_rec_drop && int'(v) + clr_moved[2] != sat_total)
       dv_fail($sformatf("STAT_SAT %0d and snapshots %0d, expected %0d", v, clr_moved[2], sat_total));
+    // A held frame that a STOP cancels has counted without a frame record
+    // (Interface Specification, section 6.3)
     u_apb.rd(MDT_ADDR_STAT_STALL, v);
-    if (!allow_rec_drop && int'(v) + clr_moved[1] != stall_frames)
-      dv_fail($sformatf("STAT_STALL %0d and snapshots %0d, %0d frame records with stall cycles", v,
-                        clr_moved[1], stall_frames));
+    if (!allow_rec_drop && (int'(v) + clr_moved[1] < stall_frames ||
+                            int'(v) + clr_moved[1] > stall_frames + stop_writes))
+      dv_fail($sformatf("STAT_STALL %0d and snapshots %0d, %0d frame records with stall cycles, %0d STOP commands",
+                        v, clr_moved[1], stall_frames, stop_writes));
     if (drops_free) begin
       u_apb.rd(MDT_ADDR_STAT_DROP, v);
       if (int'(v) + clr_moved[0] != 0)

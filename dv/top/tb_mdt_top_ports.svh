@@ -36,6 +36,7 @@ int clr_points = 0;
 int clr_met = 0;
 logic [31:0] snap_last[7];
 bit snap_refused = 0;
+bit clr_missed = 0;
 
 function automatic int stat_index(input logic [11:0] addr);
   return int'(addr - MDT_ADDR_STAT_DROP) / 4;
@@ -46,7 +47,11 @@ task automatic clr_at(input int at, input string where, output int op);
   logic [31:0] v;
   bit err;
   meet_transfer_at(at, 1, MDT_ADDR_CMD, 32'h1 << MDT_CMD_CLR_STAT, v, err, op);
-  if (op < 0 || err) dv_fail($sformatf("%s: CLR_STAT not made", where));
+  if (op < 0 || err) begin
+    dv_fail_late($sformatf("%s: CLR_STAT not made", where));
+    clr_missed = 1;
+    return;
+  end
   for (int i = 0; i < 7; i++) begin
     u_apb.read(ADDR_SNAP_DROP + 12'(4 * i), snap_last[i], err);
     if (err) begin
@@ -567,7 +572,10 @@ task automatic case_clr_sat();
   fw_poll();
   $display("CLR-SCOUT frame 0 closes on edge %0d, its frame record AW on edge %0d (last fire + %0d)",
            close, aw, sat_aw_gap);
-  if (sat_total != 2) dv_fail($sformatf("%0d saturated bins in frame 0, 2 planned", sat_total));
+  if (sat_total != 2) begin
+    dv_fail_late($sformatf("%0d saturated bins in frame 0, 2 planned", sat_total));
+    return;
+  end
 
   // Points on Z - 1 and Z (every bin after the clear), on the AW edge and
   // one after it (every bin in the snapshot), and halfway (split)
@@ -586,6 +594,7 @@ task automatic case_clr_sat();
     name = $sformatf("STAT_SAT, frame %0d closed on edge %0d, frame record AW on edge %0d", frame,
                      close, last + sat_aw_gap);
     clr_at(at, name, op);
+    if (clr_missed) return;
     sat_aw_of(last, aw);
     if (aw != last + sat_aw_gap) dv_fail($sformatf("%s: AW on edge %0d in this frame", name, aw));
     repeat (40) @(negedge clk);
@@ -724,6 +733,7 @@ task automatic case_clr_rdrop();
     rdrop_frame(last);
     name = $sformatf("STAT_REC_DROP, frame record dropped on edge %0d", last + rdrop_gap);
     clr_at(last + rdrop_gap - D_REC_DROP + offsets[i], name, op);
+    if (clr_missed) return;
     rdrop_raise(last, raise);
     if (raise != last + rdrop_gap) dv_fail($sformatf("%s: dropped on edge %0d in this run", name, raise));
     repeat (12) @(negedge clk);
