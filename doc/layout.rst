@@ -526,29 +526,31 @@ job on a lane with no channel, Design Review, CR-25), which changes no
 other unit. Cells and area are those of the finished layout, with clock
 and repair buffers. Slack is in ns.
 
-============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
-Unit         Commit  Cells  Macros Area    Util Setup  Setup Hold   Hold   Unrouted DRC Result
-                                   (um2)   (%)  slow   fast  slow   fast
-============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
-mdt_seq      bfeea76  1,837      0  31,286 55.5  1.701 5.018  0.746  0.168        0   0 met
-mdt_sch      bfeea76 19,060      0 292,813 52.0  0.224 1.421  0.794  0.172        0   0 met
-mdt_pil      f1eb69d 36,640      0 546,352 44.0  0.284 4.475  0.593  0.088        0   0 met
-sdf_plan     915bd48 12,788      0 186,901 44.6  0.440 4.531  0.700  0.138        0   0 met
-sdf_ffw_ctl  4565536  3,373      0  52,654 52.5  0.170 1.393  0.662  0.135        0   0 met
-sdf_fiv_ctl  4565536    895      0  16,484 66.7  0.386 1.473  0.741  0.161        0   0 met
-mdt_reg      cac5787  8,180      1 224,150 42.8  0.200 1.459  0.628  0.121        0   0 met
-sdf_ffw_bf6  955dc2c 13,968      0 272,924 50.9  0.335 4.479  0.653  0.125        0   0 met
-sdf_fiv_bf10 cc60fb4  6,165      2 323,044 39.1  0.307 4.410  0.617  0.119        0   0 met
-mdt_wr       6a198d8 16,061      4 692,105 41.6 -0.144 4.283 -0.339 -0.180        0   0 missed
-sdf_ffw_bf9  955dc2c  5,203      2 190,327 41.5  0.706 4.579  0.922  0.250        0   0 met
-sdf_ffw_bf10 955dc2c  5,463      2 257,881 39.8  0.315 4.411  0.929  0.261        0   0 met
-sdf_ffw_tw4  955dc2c 14,901      0 178,092 38.2  0.905 1.686  0.716  0.139        0   0 met
-sdf_fiv_bf6  cc60fb4 16,086      0 314,662 50.7  0.220 4.448  0.792  0.172        0   0 met
-sdf_fiv_tw4  cc60fb4 16,705      0 198,278 37.8  0.376 1.473  0.614  0.115        0   0 met
-sdf_ffw_tw3  cc60fb4 15,920      0 205,838 40.6  1.379 4.887  0.671  0.115        0   0 met
-sdf_fiv_tw3  cc60fb4 17,880      0 230,102 40.5  0.345 4.464  0.691  0.141        0   0 met
-mdt_xsp      cc60fb4 16,423      2 526,915 37.0  0.398 4.505  0.221 -0.003        0   0 missed
-============ ======= ====== ====== ======= ==== ====== ===== ====== ====== ======== === ======
+============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
+Unit         Commit  Cells  Macros Area      Util Setup  Setup Hold   Hold   Unrouted DRC Result
+                                   (um2)     (%)  slow   fast  slow   fast
+============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
+mdt_seq      bfeea76  1,837      0    31,286 55.5  1.701 5.018  0.746  0.168        0   0 met
+mdt_sch      bfeea76 19,060      0   292,813 52.0  0.224 1.421  0.794  0.172        0   0 met
+mdt_pil      f1eb69d 36,640      0   546,352 44.0  0.284 4.475  0.593  0.088        0   0 met
+sdf_plan     915bd48 12,788      0   186,901 44.6  0.440 4.531  0.700  0.138        0   0 met
+sdf_ffw_ctl  4565536  3,373      0    52,654 52.5  0.170 1.393  0.662  0.135        0   0 met
+sdf_fiv_ctl  4565536    895      0    16,484 66.7  0.386 1.473  0.741  0.161        0   0 met
+mdt_reg      cac5787  8,180      1   224,150 42.8  0.200 1.459  0.628  0.121        0   0 met
+sdf_ffw_bf6  955dc2c 13,968      0   272,924 50.9  0.335 4.479  0.653  0.125        0   0 met
+sdf_fiv_bf10 cc60fb4  6,165      2   323,044 39.1  0.307 4.410  0.617  0.119        0   0 met
+mdt_wr       6a198d8 16,061      4   692,105 41.6 -0.144 4.283 -0.339 -0.180        0   0 missed
+sdf_ffw_bf9  955dc2c  5,203      2   190,327 41.5  0.706 4.579  0.922  0.250        0   0 met
+sdf_ffw_bf10 955dc2c  5,463      2   257,881 39.8  0.315 4.411  0.929  0.261        0   0 met
+sdf_ffw_tw4  955dc2c 14,901      0   178,092 38.2  0.905 1.686  0.716  0.139        0   0 met
+sdf_fiv_bf6  cc60fb4 16,086      0   314,662 50.7  0.220 4.448  0.792  0.172        0   0 met
+sdf_fiv_tw4  cc60fb4 16,705      0   198,278 37.8  0.376 1.473  0.614  0.115        0   0 met
+sdf_ffw_tw3  cc60fb4 15,920      0   205,838 40.6  1.379 4.887  0.671  0.115        0   0 met
+sdf_fiv_tw3  cc60fb4 17,880      0   230,102 40.5  0.345 4.464  0.691  0.141        0   0 met
+mdt_xsp      cc60fb4 16,423      2   526,915 37.0  0.398 4.505  0.221 -0.003        0   0 missed
+mdt_tdc      1e4b2ae 51,460      0   916,789 51.9 -0.489 4.126  0.536  0.051        0   0 missed
+mdt_hst      1e4b2ae 38,704     32 5,094,850 36.9 -1.793 0.535  0.570  0.077        0   0 missed
+============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
 in detailed routing, which started from 16,013 violations (25,995 for the
@@ -806,3 +808,21 @@ three twiddle slots, the second run of ``sdf_fiv_bf10``, the fifth of
 ``mdt_wr`` and a run of ``mdt_pil`` on the release RTL were started and
 had not reached their final reports either. Units not in the table have no finished
 run.
+
+The first finished runs of ``mdt_tdc`` and ``mdt_hst`` (commit 1e4b2ae,
+two threads each beside another layout run and the test runs, 187 and 208
+minutes) route every net without a DRC violation and meet hold at both
+corners, but miss setup at the slow corner by 0.489 ns and 1.793 ns. In
+both the worst path starts at the input port ``rst_n`` and ends at a
+reset pin (a FIFO read pointer of ``mdt_tdc``, the test-mask register of a
+histogram macro wrapper of ``mdt_hst``). It is the recovery of the
+unit-level reset, which the SDC of section 3 gives the 5 ns input budget
+of a block port and which fans out to every flop of the unit without a
+buffer tree of its own before placement. In ``mdt_top`` the reset of these
+units leaves the reset synchronizer, so a flop-input class for ``rst_n``
+as for the inputs of ``mdt_wr`` (section 3) is the change for their next
+runs. The worst setup slack of ``mdt_hst`` after global routing was
+already -2.20 ns. ``mdt_hst`` is laid out from RTL that the renames of
+``mdt_hst_eng`` and ``mdt_hst_rd`` do not change (section 1.1). The run of
+``mdt_fir`` (same commit) had ended detailed routing with no violation
+when these figures were written.
