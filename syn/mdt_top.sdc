@@ -66,6 +66,15 @@ set unit mdt_top
 if {[info exists ::env(MDT_UNIT)] && $::env(MDT_UNIT) ne ""} {
   set unit $::env(MDT_UNIT)
 }
+# The rst_n port of every unit is wired to the output flip-flop of the reset
+# synchronizer in mdt_top (u_rst_sync), so it belongs to this class too: its
+# recovery and removal checks at the unit's flip-flops start at a flop output,
+# not at a block port. The buffers that spread the synchronized reset from
+# that flip-flop to the unit ports are within the 1.00 ns wire allowance
+# above; `make sta` on the whole top times the full reset path from u_rst_sync.
+if {$unit ne "mdt_top" && [llength [get_ports -quiet rst_n]] > 0} {
+  lappend flop_inputs($unit) rst_n
+}
 if {[info exists flop_inputs($unit)]} {
   foreach port $flop_inputs($unit) {
     if {[llength [get_ports -quiet $port]] == 0} {
