@@ -46,8 +46,14 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       routed every net without a DRC violation and misses hold at the fast
       corner by 0.003 ns at a data input of its template spectrum macro,
       and its next run takes the 0.4 ns hold margin of the other units with
-      SRAM data inputs. ``mdt_tdc``, ``mdt_fir``, ``mdt_pk`` and
-      ``mdt_hst`` have no finished run. Their runs of
+      SRAM data inputs. The first finished runs of ``mdt_tdc`` and
+      ``mdt_hst`` (commit 1e4b2ae) route every net without a DRC violation
+      and meet hold, but miss setup at the slow corner by 0.489 ns and
+      1.793 ns, both on the recovery of the unit reset from the ``rst_n``
+      port, which the SDC then gave the 5 ns budget of a block port. Their
+      second runs with ``rst_n`` in the flop-input class (commit 4189a80)
+      have no final reports yet. ``mdt_fir`` and ``mdt_pk`` have no
+      finished run. Their runs of
       earlier sessions were ended in detailed routing or lost with the
       machine. The runs of ``mdt_fir``, ``mdt_pk`` and ``mdt_pil`` (commit
       cc60fb4) were stopped before detailed routing and that of

@@ -819,10 +819,14 @@ histogram macro wrapper of ``mdt_hst``). It is the recovery of the
 unit-level reset, which the SDC of section 3 gives the 5 ns input budget
 of a block port and which fans out to every flop of the unit without a
 buffer tree of its own before placement. In ``mdt_top`` the reset of these
-units leaves the reset synchronizer, so a flop-input class for ``rst_n``
-as for the inputs of ``mdt_wr`` (section 3) is the change for their next
-runs. The worst setup slack of ``mdt_hst`` after global routing was
+units leaves the reset synchronizer, so the unit SDC now puts ``rst_n`` of
+every unit into the flop-input class of the inputs of ``mdt_wr`` (section
+3, commit 4189a80). The worst setup slack of ``mdt_hst`` after global routing was
 already -2.20 ns. ``mdt_hst`` is laid out from RTL that the renames of
 ``mdt_hst_eng`` and ``mdt_hst_rd`` do not change (section 1.1). The run of
 ``mdt_fir`` (same commit) had ended detailed routing with no violation
-when these figures were written.
+and was lost with a restart of the machine before its final reports.
+Second runs of ``mdt_tdc`` and ``mdt_hst`` and a new run of ``mdt_fir``,
+on commit 4189a80 with that class, were started and had not reached their
+final reports when the session that started them ended; these units have
+no figures on that commit.
