@@ -167,7 +167,13 @@ K14   No check run has passed on the final commit of this release
       ecb2bdf move them, ``make coverage-report`` on that run's coverage
       files then passed (1,857 of 1,866 lines, 1,228 of 1,230 branches),
       and ``scripts/mutants.sh run`` with the scheduler alone killed the
-      three rows, but the whole check run has not been repeated.
+      three rows. On commit 214709d the check run passed on two cores
+      (K10). The top bench changes of commit e7297e7 (STAT_STALL of a held
+      frame cancelled by a STOP, the frames of ``top.stat_saturate``'s
+      timed-out run) came after it; ``make test-top`` with
+      ``SEEDS="1 2"`` on the eleven cases they touch passed nine and
+      matched the two K15 signatures on commit 4189a80, but the whole
+      check run and ``make check-seeds`` have not been repeated since.
 K15   The STAT_SAT and STAT_REC_DROP cases of the statistics clear fail
       in their set-up, before they place a point, so these two counters
       have no top-level case at the boundary edge (seeds 1 and 2 with
