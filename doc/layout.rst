@@ -828,5 +828,5 @@ already -2.20 ns. ``mdt_hst`` is laid out from RTL that the renames of
 and was lost with a restart of the machine before its final reports.
 Second runs of ``mdt_tdc`` and ``mdt_hst`` and a new run of ``mdt_fir``,
 on commit 4189a80 with that class, were started and had not reached their
-final reports when the session that started them ended; these units have
+final reports when these figures were written; these units have
 no figures on that commit.
