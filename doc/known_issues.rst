@@ -46,20 +46,22 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       routed every net without a DRC violation and misses hold at the fast
       corner by 0.003 ns at a data input of its template spectrum macro,
       and its next run takes the 0.4 ns hold margin of the other units with
-      SRAM data inputs. The first finished runs of ``mdt_tdc`` and
-      ``mdt_hst`` (commit 1e4b2ae) route every net without a DRC violation
-      and meet hold, but miss setup at the slow corner by 0.489 ns and
-      1.793 ns, both on the recovery of the unit reset from the ``rst_n``
-      port, which the SDC then gave the 5 ns budget of a block port. Their
-      second runs with ``rst_n`` in the flop-input class (commit 4189a80)
-      have no final reports yet. ``mdt_fir`` and ``mdt_pk`` have no
-      finished run. Their runs of
-      earlier sessions were ended in detailed routing or lost with the
-      machine. The runs of ``mdt_fir``, ``mdt_pk`` and ``mdt_pil`` (commit
-      cc60fb4) were stopped before detailed routing and that of
-      ``mdt_tdc`` in detailed routing, to give the check run the machine,
-      and a run of ``mdt_sch`` on its present RTL (commit a02e0c9) was in
-      detailed routing when these figures were written. The peak unit has no size-dependent
+      SRAM data inputs. ``mdt_tdc`` and ``mdt_hst`` are listed after two
+      missed runs. Both runs of each route every net without a DRC
+      violation and meet hold, and miss setup at the slow corner on the
+      recovery of the unit reset from the ``rst_n`` port, which fans out
+      to every flop of the unit through the repair buffers of placement
+      alone. The best figures are those of the second runs (commit
+      4189a80, ``rst_n`` in the flop-input class): -0.143 ns for
+      ``mdt_tdc`` and -1.051 ns for ``mdt_hst``, against -0.489 ns and
+      -1.793 ns with the 5 ns block-port budget (commit 1e4b2ae). A reset
+      buffer tree built before placement, or one more reset synchronizer
+      stage inside each unit, would close these paths, and neither is
+      made in this release. ``mdt_fir`` and ``mdt_pk`` have no finished
+      run. Their runs of earlier sessions were ended in detailed routing
+      or lost with the machine, and runs of both and the second run of
+      ``mdt_xsp`` were started on commit ff43497. ``mdt_sch`` and
+      ``mdt_pil`` have no run on their present RTL. The peak unit has no size-dependent
       logic. The wires between the transform blocks are in no run. The
       block runs time every port against the unit budgets of 5 ns and 0 ns,
       which is pessimistic for the flop-to-flop paths that cross the blocks

@@ -548,8 +548,8 @@ sdf_fiv_tw4  cc60fb4 16,705      0   198,278 37.8  0.376 1.473  0.614  0.115    
 sdf_ffw_tw3  cc60fb4 15,920      0   205,838 40.6  1.379 4.887  0.671  0.115        0   0 met
 sdf_fiv_tw3  cc60fb4 17,880      0   230,102 40.5  0.345 4.464  0.691  0.141        0   0 met
 mdt_xsp      cc60fb4 16,423      2   526,915 37.0  0.398 4.505  0.221 -0.003        0   0 missed
-mdt_tdc      1e4b2ae 51,460      0   916,789 51.9 -0.489 4.126  0.536  0.051        0   0 missed
-mdt_hst      1e4b2ae 38,704     32 5,094,850 36.9 -1.793 0.535  0.570  0.077        0   0 missed
+mdt_tdc      4189a80 51,543      0   918,159 51.9 -0.143 4.248  0.599  0.081        0   0 missed
+mdt_hst      4189a80 39,203     32 5,100,580 37.0 -1.051 0.878  0.504  0.085        0   0 missed
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
@@ -826,7 +826,22 @@ already -2.20 ns. ``mdt_hst`` is laid out from RTL that the renames of
 ``mdt_hst_eng`` and ``mdt_hst_rd`` do not change (section 1.1). The run of
 ``mdt_fir`` (same commit) had ended detailed routing with no violation
 and was lost with a restart of the machine before its final reports.
-Second runs of ``mdt_tdc`` and ``mdt_hst`` and a new run of ``mdt_fir``,
-on commit 4189a80 with that class, were started and had not reached their
-final reports when these figures were written; these units have
-no figures on that commit.
+The second runs of ``mdt_tdc`` and ``mdt_hst`` (commit 4189a80, with
+that class) again route every net without a DRC violation and meet hold
+at both corners, and miss setup at the slow corner by 0.143 ns and 1.051
+ns, which the table gives. The worst paths still start at ``rst_n``. In
+``mdt_tdc`` it ends at a rate counter of channel 14
+(``g_chan[14].u_chan/tdc_ch_rate[10]``), in ``mdt_hst`` at the event
+valid flag of the first stage of engine 2
+(``g_eng[2].u_eng/hst_eng_evt_valid_s1``). The 3.2 ns input budget took
+0.35 ns and 0.74 ns off the misses, but the reset net still reaches every
+flop of the unit through the repair buffers of placement alone. Both
+units are listed after two missed runs with the figures of commit
+4189a80 (known issue K6). The changes that would close the paths are a
+reset buffer tree built before placement or one more reset synchronizer
+stage inside each unit, whose output drives its own flops. Either
+changes the layout set-up or the reset of every unit, so neither is made
+in this release. The run of ``mdt_fir`` on commit 4189a80 was lost with
+a restart of the machine before its final reports. ``mdt_fir``,
+``mdt_pk`` and the second run of ``mdt_xsp`` were started on commit
+ff43497, whose RTL of these units is that of commit 4189a80.
