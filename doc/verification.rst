@@ -2049,38 +2049,55 @@ in ``dv/cover/exclusions.txt`` with its reason, and an entry that matches no
 point fails the report. A line or branch exclusion removes every point of
 its kind on the listed lines.
 
-============================= ====== ==========================================
-File                          Lines  Reason
-============================= ====== ==========================================
-rtl/common/mdt_ram_sp.v       31-59  constant functions of the macro shapes,
-                                     evaluated at elaboration only
-rtl/common/mdt_ram_2p.v       33-48  as above
-rtl/mdt_pk_thr.v              70-81  constant function of the normalization
-                                     table, evaluated at elaboration only
-rtl/common/mdt_ram_sp_macro.v all    SRAM macro wrapper of the synthesis build;
-                                     every bench defines ``MDT_RAM_MODEL`` and
-                                     simulates the RAM model instead
-rtl/common/mdt_ram_2p_macro.v all    as above
-rtl/mdt_top.v                 all    instances and continuous assignments only,
-                                     which carry no point
-rtl/mdt_lane.v                all    as above
-rtl/mdt_sdf_core.v            all    as above
-rtl/mdt_ffw.v                 all    as above
-rtl/mdt_fiv.v                 all    as above
-rtl/common/mdt_mul2.v         29     hold arm (branch); ``mul_en`` is tied
-                                     high at every instance
-rtl/mdt_sch.v                 943    default arm of the buffer state (codes 5
-                                     to 7 are never assigned)
-rtl/mdt_sch_feed.v            221    default arm of the feed state (as above)
-rtl/mdt_reg.v                 300,   word beyond the channels in CH_RATE and
-                              306    CH_OOG (branch); the 16 channels fill the
-                                     4-bit word index
-rtl/mdt_sch.v                 797    saturation of the saturated-bin count
-                                     (branch); at most 16 x 2,048 bins can
-                                     saturate in a frame
-rtl/mdt_wr.v                  188    saturation of the 7-bit record count
-                                     (branch); a frame has at most 64 records
-============================= ====== ==========================================
+============================= =========================== ==========================
+File                          Code                        Reason
+============================= =========================== ==========================
+rtl/common/mdt_ram_sp.v       functions ``macro_depth``,  constant functions of the
+                              ``macro_max_width`` and     macro shapes, evaluated at
+                              ``macro_fit_width``         elaboration only
+rtl/common/mdt_ram_2p.v       functions ``macro_depth``   as above
+                              and ``macro_fit_width``
+rtl/mdt_pk_thr.v              function ``norm_table``     constant function of the
+                                                          normalization table,
+                                                          evaluated at elaboration
+                                                          only
+rtl/common/mdt_ram_sp_macro.v all                         SRAM macro wrapper of the
+                                                          synthesis build; every
+                                                          bench defines
+                                                          ``MDT_RAM_MODEL`` and
+                                                          simulates the RAM model
+                                                          instead
+rtl/common/mdt_ram_2p_macro.v all                         as above
+rtl/mdt_top.v                 all                         instances and continuous
+                                                          assignments only, which
+                                                          carry no point
+rtl/mdt_lane.v                all                         as above
+rtl/mdt_sdf_core.v            all                         as above
+rtl/mdt_ffw.v                 all                         as above
+rtl/mdt_fiv.v                 all                         as above
+rtl/common/mdt_mul2.v         ``if (mul_en)`` of the      hold arm (branch);
+                              operand registers           ``mul_en`` is tied high at
+                                                          every instance
+rtl/mdt_sch.v                 ``default`` arm of the      default arm of the buffer
+                              buffer state case in block  state (codes 5 to 7 are
+                              ``p_state``                 never assigned)
+rtl/mdt_sch_feed.v            ``default`` arm of          default arm of the feed
+                              ``case (feed_state)`` in    state (as above)
+                              the job sequencing block
+rtl/mdt_reg.v                 ``NC_WORDS`` test of the    word beyond the channels
+                              CH_RATE and of the CH_OOG   in CH_RATE and CH_OOG
+                              arm of the register decoder (branch); the 16 channels
+                                                          fill the 4-bit word index
+rtl/mdt_sch.v                 ``if (sch_sat_sum[b][16])`` saturation of the
+                              in block ``p_stats``        saturated-bin count
+                                                          (branch); at most 16 x
+                                                          2,048 bins can saturate in
+                                                          a frame
+rtl/mdt_wr.v                  ``wr_in_next``              saturation of the 7-bit
+                                                          record count (branch); a
+                                                          frame has at most 64
+                                                          records
+============================= =========================== ==========================
 
 The SRAM macro wrappers are therefore not measured in simulation. They are
 read by the synthesis build of ``make lint`` and by ``make elab``.
