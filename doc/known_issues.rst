@@ -26,15 +26,17 @@ K3    The latency target is measured from the last accepted timestamp, so
 K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       time, because the full design (837,016 cells, 20.64 mm2 with the SRAM
       macros, commit cac5787) is far above what the flow routes in a few
-      hours. ``mdt_seq``, ``mdt_reg`` and all twelve blocks of the
-      transforms (plan engine, two control blocks, four feedback stages and
-      four twiddle slots) meet every layout target, and the RTL of these
-      units has not changed since their runs (Layout document, section 6).
-      ``mdt_sch`` and ``mdt_pil`` met on earlier RTL, and the RTL of
-      ``mdt_sch`` (template
-      data one cycle later, feeder index, the flush of a template job on a
-      lane with no channel in commit 4190626) and of ``mdt_pil`` (job slot
-      table) has changed since their runs. ``mdt_wr`` is listed after two
+      hours. All twelve blocks of the transforms (plan engine, two
+      control blocks, four feedback stages and four twiddle slots) meet
+      every layout target, and their RTL has changed since only by the
+      signal renames that ``make equiv-names`` proves equivalent (Layout
+      document, sections 1.1 and 6). ``mdt_seq``, ``mdt_reg``, ``mdt_sch``
+      and ``mdt_pil`` met on earlier RTL, which has changed since their
+      runs: the STOP cancel in ``mdt_seq`` and ``mdt_sch`` (commit
+      006116f), the SNAP_* registers in ``mdt_reg`` and ``mdt_reg_stat``
+      (commit b809f8c), the template data one cycle later, the feeder
+      index and the flush of a template job on a lane with no channel in
+      ``mdt_sch``, and the job slot table in ``mdt_pil``. ``mdt_wr`` is listed after two
       missed runs: its fourth run (commit 6a198d8) routed every net without
       a DRC violation but misses setup by 0.144 ns at the slow corner and
       hold by 0.339 ns (slow) and 0.180 ns (fast), through hold buffers
@@ -60,8 +62,8 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       made in this release. ``mdt_fir`` and ``mdt_pk`` have no finished
       run. Their runs of earlier sessions were ended in detailed routing
       or lost with the machine, and runs of both and the second run of
-      ``mdt_xsp`` were started on commit ff43497. ``mdt_sch`` and
-      ``mdt_pil`` have no run on their present RTL. The peak unit has no size-dependent
+      ``mdt_xsp`` were started on commit ff43497. ``mdt_seq``, ``mdt_reg``,
+      ``mdt_sch`` and ``mdt_pil`` have no run on their present RTL. The peak unit has no size-dependent
       logic. The wires between the transform blocks are in no run. The
       block runs time every port against the unit budgets of 5 ns and 0 ns,
       which is pessimistic for the flop-to-flop paths that cross the blocks

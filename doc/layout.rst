@@ -520,10 +520,12 @@ modules with the same statistics at both commits, apart from
 release RTL with the flop-input class of ``mdt_wr`` and the hold margins
 of section 4. Commit cc60fb4 has the RTL and layout constraints of commit
 955dc2c (only the timing-check scripts of ``make sta`` changed between
-them). The RTL of ``mdt_sch`` and ``mdt_pil`` has changed since their
-runs, that of ``mdt_sch`` last in commit 4190626 (the flush of a template
-job on a lane with no channel, Design Review, CR-25), which changes no
-other unit. Cells and area are those of the finished layout, with clock
+them). The RTL of ``mdt_seq``, ``mdt_reg``, ``mdt_sch`` and ``mdt_pil``
+has changed since their runs: the flush of a template job on a lane with
+no channel in ``mdt_sch`` (commit 4190626, Design Review, CR-25), the
+SNAP_* registers of CLR_STAT in ``mdt_reg`` (commit b809f8c) and the
+STOP cancel in ``mdt_sch`` and ``mdt_seq`` (commit 006116f). Their rows
+are those of the earlier RTL. Cells and area are those of the finished layout, with clock
 and repair buffers. Slack is in ns.
 
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
