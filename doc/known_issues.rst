@@ -312,13 +312,6 @@ that are not failures of a stated target.
   after it in ``regs_back_to_back``, ``ring_write_frame_end`` and
   ``coded_stop_2048``. The other 33 cases, ``long_random`` among them, have
   not run with these models.
-- The following limits of the Interface Specification are not run at the
-  top level, because they need more cycles than a case can simulate in a
-  few minutes (about 1,000 cycles a second on the shared
-  machine): the shot ID wrap after 65,536 fires, the 16-bit frame number,
-  the saturation of the STAT_* counters at 2^32 - 1 and of the CH_RATE,
-  CH_OOG and frame record fields at 65,535. PPROT is driven nonzero only in
-  ``top.regs_spec``.
 - The cases of the concurrent-request tables (Interface Specification,
   section 12) find the edge of an internal event from the ports, on the
   read timing of section 10.4. The ring-full check of a record and the
@@ -339,9 +332,6 @@ that are not failures of a stated target.
   lanes' load, so the same stimulus loses events in some frames and not in
   others. ``top.ports_clr_steady`` therefore counts the events sent from
   its stimulus and the lost ones from CH_RATE and the frame records.
-- The laser model stops checking the shot spacing at every RUN of the
-  top-level cases, so only ``top.stop_run_period`` checks that a RUN within
-  CFG_PERIOD of the last fire waits for the period.
 - A known failure passes only with the exact failure lines of its row, so
   a bench or model change that moves a listed figure, better or worse,
   makes the case fail until its row is updated.
