@@ -128,7 +128,7 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       its exact values, Q = 2^(g + 4 + z), was worked out as a fix and is
       not built (Transforms datasheet, section 7.2). A grid step fixed per
       size must lie above twice the worst error bound over every plan the
-      hardware can run, and ``make chain-bound`` finds that bound at about
+      hardware can run, and ``make chain-bound`` (commit 4517482) finds that bound at about
       226,000 LSB at every size, so Q_min would be 2^19, above the range of
       the samples. In every miss of the seven MULTI_EVENT cases above, the
       channel's own bound (28.6 to 291 LSB) is also above Q / 2 (0.002 to

@@ -620,7 +620,7 @@ covers the transforms only, so input values that differ from the ones
 assumed (the FIRST_PHOTON correction, for example) add their own error.
 
 The bound was checked against the bit-exact model ``dv/model/sdf_fixed.py``
-by ``make chain-bound`` on commit 7a52155 and again on commit 955dc2c. It
+by ``make chain-bound`` on commits 7a52155, 955dc2c and 4517482. It
 runs a template job and a data job at every size with five templates (64
 chips of 0 or 20,000, 64 chips of +12,000 or -12,000, 32 chips of 0 or 1,
 256 chips of +32,767 or -32,767 and 64 graded chips) and three histograms

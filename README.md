@@ -140,8 +140,8 @@ have not been run on them (known issue K13).
 |---|---|---|---|
 | Latency at 2,048 bins in either mode, from the last accepted timestamp to the last AXI write response (the frame record's) | at most 21,500 cycles | PULSE: 21,197 cycles worst (dark last shot), 20,799 (late foreign photon). CODED: 20,789 cycles worst (coded_mask_2048_multi, first frame with its template job). Seed 1 on commit 955dc2c (release RTL), and the same figures in the earlier runs (PULSE with seeds 3 to 6 on commit 590c61c, both modes with seed 1 on commit 557ebcd) | `make top-latency` (cases of `make test-top`) |
 | Latency at 512 bins in either mode, from the last accepted timestamp to the last AXI write response | at most 6,000 cycles | PULSE: 5,837 cycles worst (dark last shot). CODED: 5,565 cycles worst (coded_short, first frame with its template job), 5,432 (coded_mask_512_multi). With three dark shots at the end of each frame, 7,234 cycles (worst of four frames, known issue K3). Seed 1 on commit 955dc2c (release RTL), and the same figures in the earlier runs (PULSE with seeds 3 to 6 on commit 590c61c, both modes with seed 1 on commit 557ebcd) | `make top-latency` (cases of `make test-top`) |
-| Correlation SQNR against float64 on full-scale random histograms, 256-chip random binary template | at least 55 dB at every FFT size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms, bench seed 1, commit fb77241, and the same figures on commit 955dc2c (release RTL) | `make sdf-sqnr` |
-| Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON, commits fb77241 and 955dc2c | `make sdf-sqnr` |
+| Correlation SQNR against float64 on full-scale random histograms, 256-chip random binary template | at least 55 dB at every FFT size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms, bench seed 1, commit fb77241, and the same figures on commits 955dc2c and 4517482 | `make sdf-sqnr` |
+| Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON, commits fb77241, 955dc2c and 4517482 | `make sdf-sqnr` |
 | Pile-up output against float64 | within 2 LSB | 1.033 LSB worst over the 359,220 live bins compared at the unit outputs (seed 1, commit 955dc2c, release RTL), 1.027 LSB over 354,736 bins on commit 06b1ab9. 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (both commits) | `make run-pil.sweep` (part of `make test-pil`) |
 | Events lost at 16 channels, one event per 4 cycles each with 4-event bursts, all on one bin | none | none in the `hst` cases at the specified rate and in `top.rate_burst` (1,920 events a frame on each of the 16 channels). Seed 1 on commit 955dc2c (release RTL), seeds 3 to 6 on commit 590c61c (`top.rate_burst`) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
 | Histogram totals against accepted events | equal exactly | every bin read equals the scoreboard's count of accepted events in every `hst` case, and CH_RATE of every channel equals the 1,920 events sent a frame in `top.rate_burst`. Seed 1 on commit 955dc2c (release RTL) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
