@@ -769,13 +769,33 @@ module tb_mdt_top;
     wait (cfg_ack == cfg_req);
   endtask
 
+  // Only checked frame records count, since a frame whose frame record is
+  // dropped goes unchecked. With record drops allowed, the wait fails once
+  // RUN_SPARE_FRAMES frames more than asked for have fired. Fires are
+  // counted rather than drops because a dropped frame record is only seen
+  // when a later one arrives.
+  localparam RUN_SPARE_FRAMES = 8;
+
   task automatic run_frames(input int frames);
-    int target;
-    target = frames_checked + frames;
-    while (frames_checked + frames_dropped < target) begin
+    int checked_from, dropped_from, fires_from, fired;
+    checked_from = frames_checked;
+    dropped_from = frames_dropped;
+    fires_from   = u_laser.fires;
+    while (frames_checked < checked_from + frames) begin
+      fired = (u_laser.fires - fires_from) / ((cfg_now.shots == 0) ? 1 : int'(cfg_now.shots));
+      if (allow_rec_drop && fired > frames + RUN_SPARE_FRAMES)
+        dv_fail($sformatf(
+                "run_frames: %0d frames fired, %0d of %0d frame records checked, %0d dropped",
+                fired,
+                frames_checked - checked_from,
+                frames,
+                frames_dropped - dropped_from
+                ));
       repeat (poll_cycles) @(negedge clk);
       fw_poll();
     end
+    $display("run_frames: %0d frame records checked for %0d, %0d dropped",
+             frames_checked - checked_from, frames, frames_dropped - dropped_from);
   endtask
 
   task automatic stop_and_drain();

@@ -4243,13 +4243,7 @@ task automatic case_stat_saturate();
   expect_tmo           = 1;
   first                = u_laser.fires;
   start_run();
-  // run_frames counts the dropped frame records of the first run against
-  // its target, so the two frames are waited for here
-  step = frames_checked + 2;
-  while (frames_checked < step) begin
-    repeat (poll_cycles) @(negedge clk);
-    fw_poll();
-  end
+  run_frames(2);
   stop_and_drain();
   stat_timeouts = u_laser.fires - first;
   if (stat_timeouts == 0) dv_fail_late("no shot fired in the run of timed-out shots");
