@@ -1669,10 +1669,15 @@ seed 2 printed the same figures as seed 1. stat_saturate passed with seed
 written, so it has no result with seed 2. An earlier build of the same
 cases, which differed only in shot_id_wrap, passed frame_wrap and
 count_saturate with seeds 1 and 2 and stat_saturate with seed 1, with the
-same figures. The timed-out part of stat_saturate ran one frame instead of
-the two it asks for, because the frames whose frame record was dropped in
-its first part count toward the frames it waits for. Its four timeouts
-still take STAT_SHOT_TMO across the limit.
+same figures. In that run the timed-out part of stat_saturate ran one
+frame instead of the two it asks for, because ``run_frames`` then counted
+the dropped frame records of its first part toward the frames it waits
+for. ``run_frames`` now waits for checked frame records alone and, where a
+case allows record drops, fails once more than eight frames beyond its
+target have fired. With seeds 1 and 2 on the bench of commit 56da1fd,
+stat_saturate checked both frames of its timed-out part, and ring_full,
+which had returned from ``run_frames(2)`` after one checked and five
+dropped records, checked two (``make run-top.<case>``). Both passed.
 
 No check of these cases was shown to fail on a scratch copy of the bench.
 
