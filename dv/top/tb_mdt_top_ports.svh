@@ -518,8 +518,29 @@ localparam SAT_SHOTS = 23;
 localparam SAT_EVENTS = 184;
 localparam SAT_TS = 1100;
 localparam SAT_CLOSE = SAT_TS / 100 + SAT_EVENTS;
+localparam SAT_BINS = 2;
+localparam SAT_FROM_CLOSE = 0;
+localparam SAT_FROM_AW = 1;
+localparam SAT_HALFWAY = 2;
 
 int sat_aw_gap = 0;
+bit sat_watch = 0;
+int sat_edge = 0;
+int sat_fires = 0;
+int sat_last_seen[int];
+
+// Edge of the last-of-shot of channels 0 and 4, by shot. Edges and fires
+// are counted here as the port monitor counts them, because its counters
+// move on the same rising edge and would be read in a race.
+always @(posedge clk) begin
+  sat_edge = sat_edge + 1;
+  if (!rst_n) sat_fires = 0;
+  else if (sat_watch) begin
+    if (laser_fire === 1'b1) sat_fires++;
+    if ((tdc_last[0] === 1'b1 || tdc_last[4] === 1'b1) && sat_fires > 0)
+      sat_last_seen[sat_fires-1] = sat_edge;
+  end
+end
 
 task automatic sat_frame_of(input int frame, output int last, output int close, output int aw);
   int k;
@@ -542,10 +563,24 @@ task automatic sat_aw_of(input int last, output int aw);
   aw = meet_aw_edge[k];
 endtask
 
+// The frame record is answered MEET_DELAY edges after its burst, so the
+// ring is polled until the frame is checked and its bins are in sat_total.
+task automatic sat_checked(input int count);
+  int waited;
+  waited = 0;
+  while (frames_checked < count) begin
+    repeat (8) @(negedge clk);
+    fw_poll();
+    waited += 8;
+    if (waited > 20000) dv_fail("frame record of a saturating frame not checked in 20,000 cycles");
+  end
+endtask
+
 task automatic case_clr_sat();
   mdt_cfg_t cfg;
+  int anchors[$];
   int offsets[$];
-  int last, close, aw, op, prior, sat_before;
+  int last, close, aw, op, prior, sat_before, checked;
   logic [31:0] v, live;
   cfg        = meet_cfg();
   cfg.binw   = MDT_BINW_1;
@@ -565,21 +600,25 @@ task automatic case_clr_sat();
     end
 
   // scout: frame 0
+  sat_watch = 1;
   start_run();
   sat_frame_of(0, last, close, aw);
   sat_aw_of(last, aw);
   sat_aw_gap = aw - last;
-  fw_poll();
+  sat_checked(1);
   $display("CLR-SCOUT frame 0 closes on edge %0d, its frame record AW on edge %0d (last fire + %0d)",
            close, aw, sat_aw_gap);
-  if (sat_total != 2) begin
-    dv_fail_late($sformatf("%0d saturated bins in frame 0, 2 planned", sat_total));
+  if (sat_total != SAT_BINS) begin
+    dv_fail_late($sformatf("%0d saturated bins in frame 0, %0d planned", sat_total, SAT_BINS));
     return;
   end
 
   // Points on Z - 1 and Z (every bin after the clear), on the AW edge and
-  // one after it (every bin in the snapshot), and halfway (split)
-  offsets = {-1, 0, 1000, 1001, 500};
+  // one after it (every bin in the snapshot), and on Z + 1, AW - 1 and
+  // halfway (split)
+  anchors = {SAT_FROM_CLOSE, SAT_FROM_CLOSE, SAT_FROM_CLOSE, SAT_FROM_AW, SAT_FROM_AW, SAT_FROM_AW,
+             SAT_HALFWAY};
+  offsets = {-1, 0, 1, -1, 0, 1, 0};
   foreach (offsets[i]) begin
     string name;
     int at, frame;
@@ -588,22 +627,30 @@ task automatic case_clr_sat();
     u_apb.rd(MDT_ADDR_STAT_SAT, v);
     prior      = int'(v);
     sat_before = sat_total;
-    if (offsets[i] < 500) at = close + offsets[i];
-    else if (offsets[i] == 500) at = (close + last + sat_aw_gap) / 2;
-    else at = last + sat_aw_gap + offsets[i] - 1000;
+    checked    = frames_checked;
+    case (anchors[i])
+      SAT_FROM_CLOSE: at = close + offsets[i];
+      SAT_FROM_AW:    at = last + sat_aw_gap + offsets[i];
+      default:        at = (close + last + sat_aw_gap) / 2;
+    endcase
     name = $sformatf("STAT_SAT, frame %0d closed on edge %0d, frame record AW on edge %0d", frame,
                      close, last + sat_aw_gap);
     clr_at(at, name, op);
     if (clr_missed) return;
     sat_aw_of(last, aw);
     if (aw != last + sat_aw_gap) dv_fail($sformatf("%s: AW on edge %0d in this frame", name, aw));
-    repeat (40) @(negedge clk);
-    fw_poll();
+    if (!sat_last_seen.exists((frame + 1) * SAT_SHOTS - 1) ||
+        sat_last_seen[(frame+1)*SAT_SHOTS-1] != close)
+      dv_fail($sformatf("%s: last-of-shot of the last shot not seen on edge %0d", name, close));
+    sat_checked(checked + 1);
     u_apb.rd(MDT_ADDR_STAT_SAT, live);
     clr_points++;
     clr_met += (at == close || at == aw);
     $display("CLR-POINT %s: CLR_STAT on edge %0d: live %0d snapshot %0d, %0d ahead, %0d bins in the frame",
              name, at, live, snap_last[2], prior, sat_total - sat_before);
+    if (sat_total - sat_before != SAT_BINS)
+      dv_fail_late($sformatf("%s: %0d saturated bins in the frame, %0d planned", name,
+                             sat_total - sat_before, SAT_BINS));
     if (at <= close && (int'(live) != sat_total - sat_before || int'(snap_last[2]) != prior) ||
         at >= aw && (int'(live) != 0 || int'(snap_last[2]) != prior + sat_total - sat_before) ||
         int'(live) + int'(snap_last[2]) != prior + sat_total - sat_before)
@@ -692,16 +739,19 @@ task automatic rdrop_frame(output int last);
   u_apb.wr(MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP);
 endtask
 
+// The port monitor lists an irq rise on the rising edge after the falling
+// edge on which irq is first seen high, so the list is awaited, not irq.
 task automatic rdrop_raise(input int last, output int raise);
   int waited;
   waited = 0;
-  while (irq !== 1'b1) begin
+  raise  = -1;
+  while (raise < 0) begin
     @(negedge clk);
+    foreach (meet_irq_rise[i])
+      if (raise < 0 && meet_irq_rise[i] > last) raise = meet_irq_rise[i] - IRQ_AFTER_RAISE;
     waited++;
     if (waited > 50000) dv_fail("no REC_DROP in 50,000 cycles");
   end
-  raise = -1;
-  foreach (meet_irq_rise[i]) if (meet_irq_rise[i] > last) raise = meet_irq_rise[i] - IRQ_AFTER_RAISE;
 endtask
 
 task automatic case_clr_rdrop();
