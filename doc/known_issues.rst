@@ -178,18 +178,6 @@ K14   No check run has passed on the final commit of this release
       ``SEEDS="1 2"`` on the eleven cases they touch passed nine and
       matched the two K15 signatures on commit 4189a80, but the whole
       check run and ``make check-seeds`` have not been repeated since.
-K15   The STAT_SAT and STAT_REC_DROP cases of the statistics clear fail
-      in their set-up, before they place a point, so these two counters
-      have no top-level case at the boundary edge (seeds 1 and 2 with
-      ``make run-top.<case>``). In ``top.ports_clr_sat`` the scout frame
-      of directed events on bins 0 and 8 reads no saturated bin where two
-      are planned. In ``top.ports_clr_rdrop`` the CLR_STAT of the first
-      point cannot be made on its edge, one edge before the frame record
-      is dropped (edge 2,385), because the APB transfer placed there does
-      not start in time. Both are faults of the cases' stimulus as far as
-      known, and the counters' rules of the Interface Specification,
-      section 10.4, rest for these two on the RTL reading and on the
-      snapshot assertions of ``mdt_reg_chk``.
 ===== ======================================================================
 
 2 Limitations

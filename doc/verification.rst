@@ -1189,17 +1189,45 @@ ports_stop_busy            As ports_stop_empty at CFG_PERIOD 64, so frame
                            count in STAT_STALL.
 ========================== =================================================
 
-STAT_SAT and STAT_REC_DROP have no case in this list yet. The bench holds
-ports_clr_sat, which saturates one bin of channels 0 and 4 in every frame
-of 23 shots and places a CLR_STAT on Z - 1, Z, halfway, and on the AW edge
-of the frame record and one after it, and ports_clr_rdrop, which drops the
-frame record of every frame on a ring of two slots and places a CLR_STAT
-around the drop edge given by the irq rise. The first stopped at the TDC
-contract's rate check, which its runs of 184 events on one bin exceed and
-which it now turns off, and has not been run since. The second found irq
-already high, with only REC_DROP enabled, when it looked for the drop after
-the last fire of its first frame, so it never placed a point. Neither is a
-check of the design until it has run and its scout has been understood.
+ports_clr_sat saturates bins 100 and 108 of channels 0 and 4 in every
+frame of 23 shots (184 events a shot on one bin, 4,232 against the
+4,095 limit). A monitor checks that the last last-of-shot of every frame
+is seen on its close edge Z, and the case waits until the frame record is
+checked before it reads the counters, at every point and in its scout.
+CLR_STAT is placed on Z - 1, Z, Z + 1, halfway, AW - 1, AW and AW + 1,
+where AW is the address edge of the frame record's burst. At Z + 1,
+halfway and AW - 1 the specification leaves the side free and only the
+sum of SNAP_SAT and STAT_SAT is checked. ports_clr_rdrop drops the frame
+record of every frame on a ring of two slots and places CLR_STAT on E - 1,
+E and E + 1 twice, where E lies two edges before the irq rise of
+REC_DROP. The scout waits until the port monitor has listed that rise.
+Both cases passed with seeds 1 and 2 (``make test-top``, bench of commit
+8377624), and the five other ports_clr cases passed again with the same
+seeds. The following table gives the side that each point's events were
+counted on, which was the same with both seeds.
+
+========= ========= ============== ====================================
+Counter   Point     Specified      Seen
+========= ========= ============== ====================================
+STAT_SAT  Z - 1     after clear    STAT_SAT 2, SNAP_SAT the prior 2
+STAT_SAT  Z         after clear    STAT_SAT 2, SNAP_SAT the prior 2
+STAT_SAT  Z + 1     free           after the clear
+STAT_SAT  halfway   free           in SNAP_SAT
+STAT_SAT  AW - 1    free           in SNAP_SAT
+STAT_SAT  AW        snapshot       STAT_SAT 0, SNAP_SAT 2
+STAT_SAT  AW + 1    snapshot       STAT_SAT 0, SNAP_SAT 2
+REC_DROP  E - 1     after clear    STAT_REC_DROP 1, SNAP_REC_DROP prior
+REC_DROP  E         after clear    STAT_REC_DROP 1, SNAP_REC_DROP prior
+REC_DROP  E + 1     snapshot       STAT_REC_DROP 0, SNAP_REC_DROP prior
+                                   + 1
+========= ========= ============== ====================================
+
+Earlier forms of both cases failed in their set-up, before they placed a
+point. The scout of ports_clr_sat polled the ring on the AW edge, 24
+edges before the write response, so the frame had not been checked and
+no saturated bin was counted. The scout of ports_clr_rdrop looked for
+the irq rise on a falling edge, one edge before the port monitor lists
+it, and aimed its first CLR_STAT at an edge long past.
 
 The following table gives the results with seed 1 (``scripts/run_tests.sh``
 with three cases at a time) on a scratch merge of the statistics and STOP
