@@ -1279,6 +1279,69 @@ tpl_one_channel_b          Frame 0 as above, frame 1 CODED with 0x000F and
                            at their echoes.
 ========================== =================================================
 
+The cases of the following table check at the ports what a cancelled
+frame leaves behind (Interface Specification, section 6.3), the NO_TPL
+cause against the preparation (section 12.1) and the dither LFSR (section
+4.1). Frame A is the frame fired before a STOP and frame B the frame
+prepared behind it. Where a STOP must fall between the preparation of B
+and its first fire F, a scout run without STOP gives F against the last
+fire of A, and the point places the STOP on that edge less 2 or checks
+that it came before it. A template job is seen through STATUS.TPL_JOB,
+read one transfer after another, and its rise is a high read after a low
+one. The memory answers every burst 24 cycles after its last beat.
+
+========================== =================================================
+Case                       Scenario and checks
+========================== =================================================
+ports_tpl_withdrawn        CODED, 256 bins of 1 LSB, 4 shots at CFG_PERIOD
+                           400, all 16 channels, so frame A keeps both
+                           lanes busy. CFG_BINS 512 is written after the
+                           first fire of A, so B queues a template job,
+                           which the scout shows starting after F. STOP on
+                           F - 2 and a STATUS read on the STOP edge + 3
+                           with TPL_JOB low. No fire of B, no TPL_JOB rise
+                           up to idle, and with CFG_BINS back at 256 the
+                           next CODED frame must get exactly one job.
+ports_tpl_started          As ports_stop_busy in CODED mode, B at 512 bins
+                           held while its job is fed. STOP after the first
+                           read that shows the job, a RUN at once. No fire
+                           of B, no TPL_JOB rise for the next frame, which
+                           keeps 512 bins, and its first fire no sooner
+                           than N + 2(N - 1) + 16 edges after the job
+                           started. Every record bit-exact.
+ports_no_tpl               CODED, 256 bins, 4 shots at CFG_PERIOD 300, no
+                           template. The irq rise gives the NO_TPL edge S
+                           of the first frame and so P = S - 1. Reads on
+                           P + 1 and P + 2 must show BUSY low and high,
+                           and irq must rise on P + 3. After a reset each,
+                           LOAD_TPL on P - 2 to P + 1 of the second frame
+                           (found from its NO_TPL in a scout): no NO_TPL
+                           and normal records up to P - 1, NO_TPL on P + 1
+                           and NOTPL records from P on.
+ports_lock_discard         PULSE, 256 bins, 4 shots, frame A at CFG_PERIOD
+                           300 and B prepared at 400. CFG_LOCK set on
+                           F - 5 and STOP on F - 2 of B, then CFG_PERIOD
+                           500 and a RUN. The locked frame must fire 300
+                           apart, and the frame after CFG_LOCK is cleared
+                           500 apart.
+ports_lfsr                 PULSE, 4 shots at CFG_PERIOD 300. Frame 0
+                           without DITHER, the rest with it. A RUN while
+                           running and a RUN while frame 2 acquires after
+                           a STOP, each after a new CFG_DITHER_SEED, then
+                           a RUN from idle with another seed. Every fire's
+                           dither must follow one LFSR sequence from the
+                           first seed, advanced on every fire, reloaded
+                           only by the RUN from idle.
+ports_stall_cancel         The setting of ports_stop_busy. A scout gives
+                           the hold start F - H and the first fire F of B.
+                           STOP 16 edges before the hold, 16 after it and
+                           on F - 2: STAT_STALL read after the STOP and
+                           when idle must have counted B exactly when the
+                           STOP followed the hold start. A last run
+                           without STOP must give the stall fields of the
+                           scout.
+========================== =================================================
+
 Every case checks the control outputs (laser_fire, m_axi_awvalid,
 m_axi_wvalid, m_axi_bready, pready, pslverr, irq) on every edge in reset
 from the second one, where all must be low. On the third and fourth edge

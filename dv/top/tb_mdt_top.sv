@@ -2021,6 +2021,7 @@ module tb_mdt_top;
 
   `include "tb_mdt_top_regress.svh"
   `include "tb_mdt_top_ports.svh"
+  `include "tb_mdt_top_ports_ext.svh"
 
   // ==========================================================================
   // Main

@@ -967,7 +967,9 @@ endtask
 function automatic bit port_case_known(input string name);
   return name inside {"ports_stop_empty", "ports_stop_full", "ports_stop_busy", "ports_clr_drop",
                       "ports_clr_steady", "ports_clr_frames", "ports_clr_tmo", "ports_clr_stall",
-                      "ports_clr_rdrop", "ports_clr_sat"};
+                      "ports_clr_rdrop", "ports_clr_sat", "ports_tpl_withdrawn",
+                      "ports_tpl_started", "ports_no_tpl", "ports_lock_discard", "ports_lfsr",
+                      "ports_stall_cancel"};
 endfunction
 
 task automatic port_case_run(input string name);
@@ -982,6 +984,12 @@ task automatic port_case_run(input string name);
     "ports_clr_stall": case_clr_stall();
     "ports_clr_rdrop": case_clr_rdrop();
     "ports_clr_sat": case_clr_sat();
+    "ports_tpl_withdrawn": case_tpl_withdrawn();
+    "ports_tpl_started": case_tpl_started();
+    "ports_no_tpl": case_no_tpl();
+    "ports_lock_discard": case_lock_discard();
+    "ports_lfsr": case_lfsr();
+    "ports_stall_cancel": case_stall_cancel();
     default: dv_fail({"no port case ", name});
   endcase
 endtask

@@ -29,7 +29,7 @@ top_TOP   := tb_mdt_top
 top_SRCS   = $(TOP_SRCS) $(filter-out $(COMMON_CHK),$(wildcard dv/checkers/*.sv)) \
              $(DV_COMMON) dv/common/mdt_apb_chk.sv dv/top/tb_mdt_top.sv dv/cover/mdt_top_cov.sv
 top_DEPS  := rtl/mdt_top.f $(DV_COMMON_DEPS) dv/top/tb_mdt_top_regress.svh \
-             dv/top/tb_mdt_top_ports.svh
+             dv/top/tb_mdt_top_ports.svh dv/top/tb_mdt_top_ports_ext.svh
 top_FLAGS := --timescale 1ns/1ps -DMDT_DV_ROOT=\"$(CURDIR)\" -Idv/top
 
 TOP_CASES := pulse_multi_2048 pulse_multi_512 pulse_first_2048 pulse_first_512 \
@@ -56,6 +56,9 @@ TOP_CASES += ports_stop_empty ports_stop_full ports_stop_busy
 # Statistics clear against the counted events
 TOP_CASES += ports_clr_drop ports_clr_steady ports_clr_frames ports_clr_tmo ports_clr_stall \
              ports_clr_sat ports_clr_rdrop
+# Template jobs, NO_TPL, CFG_LOCK, LFSR and STAT_STALL of cancelled frames
+TOP_CASES += ports_tpl_withdrawn ports_tpl_started ports_no_tpl ports_lock_discard ports_lfsr \
+             ports_stall_cancel
 # Template job of a one-channel CODED frame
 TOP_CASES += tpl_one_channel_a tpl_one_channel_b
 TESTS += $(addprefix top.,$(TOP_CASES))
