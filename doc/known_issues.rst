@@ -306,16 +306,21 @@ that are not failures of a stated target.
   order of two lanes' records in one cycle are not seen at the ports and
   are not forced. For a setting or CFG_LOCK write, ``top.meet_prepare_next``
   checks that the switch lies between X + 1 and F - 6 of a frame, and the
-  edge W <= X is not probed on its own. A cancelled frame whose template
-  job had already started has not been simulated: no unit or top-level
-  case produced one, and only the bounds of ``mdt_sch_chk`` and a cover
-  point of ``make formal-sch`` reach it. The cancelled-frame rows for a
-  withdrawn template job, NO_TPL and the discarded snapshot under CFG_LOCK,
-  the dither LFSR across a cancel and several TDC events lost on one edge
-  have no top-level case.
+  edge W <= X is not probed on its own. The cancelled-frame rows
+  for a template job withdrawn or already started, NO_TPL, the discarded
+  snapshot under CFG_LOCK and the dither LFSR have top-level cases
+  (``top.ports_tpl_withdrawn``, ``top.ports_tpl_started``,
+  ``top.ports_no_tpl``, ``top.ports_lock_discard``, ``top.ports_lfsr``).
+  The LFSR is seen not to advance for a cancelled frame only when the RUN
+  comes while the previous frame is still acquiring, because a RUN from
+  idle reloads the seed. Several TDC events lost on one edge have no
+  top-level case.
 - STAT_STALL counts a held frame when its hold begins. A held frame that a
   STOP cancels has therefore counted on an edge that is not seen at the
   ports, and its held cycles are in no frame record.
+  ``top.ports_stall_cancel`` places the STOP 16 edges either side of the
+  hold start found by a scout run, so the count is checked on each side
+  but not on its exact edge.
 - Which TDC events are lost beyond the specified rates depends on the
   lanes' load, so the same stimulus loses events in some frames and not in
   others. ``top.ports_clr_steady`` therefore counts the events sent from
