@@ -44,11 +44,8 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       input of a record macro. Its fifth run, with the flop-input class of
       its inputs and a 0.6 ns hold margin, reached detailed routing with
       0.02 ns of setup slack after global routing and was lost with a
-      restart of the machine. The first run of ``mdt_xsp`` (commit cc60fb4)
-      routed every net without a DRC violation and misses hold at the fast
-      corner by 0.003 ns at a data input of its template spectrum macro,
-      and its next run takes the 0.4 ns hold margin of the other units with
-      SRAM data inputs. ``mdt_tdc`` and ``mdt_hst`` are listed after two
+      restart of the machine. ``mdt_xsp`` meets every target in its second
+      run (commit ff43497, 0.4 ns hold margin). ``mdt_tdc`` and ``mdt_hst`` are listed after two
       missed runs. Both runs of each route every net without a DRC
       violation and meet hold, and miss setup at the slow corner on the
       recovery of the unit reset from the ``rst_n`` port, which fans out
@@ -61,8 +58,7 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       stage inside each unit, would close these paths, and neither is
       made in this release. ``mdt_fir`` and ``mdt_pk`` have no finished
       run. Their runs of earlier sessions were ended in detailed routing
-      or lost with the machine, and runs of both and the second run of
-      ``mdt_xsp`` were started on commit ff43497. ``mdt_seq``, ``mdt_reg``,
+      or lost with the machine, and runs of both were started on commit ff43497. ``mdt_seq``, ``mdt_reg``,
       ``mdt_sch`` and ``mdt_pil`` have no run on their present RTL. The peak unit has no size-dependent
       logic. The wires between the transform blocks are in no run. The
       block runs time every port against the unit budgets of 5 ns and 0 ns,

@@ -549,7 +549,7 @@ sdf_fiv_bf6  cc60fb4 16,086      0   314,662 50.7  0.220 4.448  0.792  0.172    
 sdf_fiv_tw4  cc60fb4 16,705      0   198,278 37.8  0.376 1.473  0.614  0.115        0   0 met
 sdf_ffw_tw3  cc60fb4 15,920      0   205,838 40.6  1.379 4.887  0.671  0.115        0   0 met
 sdf_fiv_tw3  cc60fb4 17,880      0   230,102 40.5  0.345 4.464  0.691  0.141        0   0 met
-mdt_xsp      cc60fb4 16,423      2   526,915 37.0  0.398 4.505  0.221 -0.003        0   0 missed
+mdt_xsp      ff43497 17,144      2   539,773 37.9  0.263 4.413  0.607  0.166        0   0 met
 mdt_tdc      4189a80 51,543      0   918,159 51.9 -0.143 4.248  0.599  0.081        0   0 missed
 mdt_hst      4189a80 39,203     32 5,100,580 37.0 -1.051 0.878  0.504  0.085        0   0 missed
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
@@ -846,4 +846,12 @@ changes the layout set-up or the reset of every unit, so neither is made
 in this release. The run of ``mdt_fir`` on commit 4189a80 was lost with
 a restart of the machine before its final reports. ``mdt_fir``,
 ``mdt_pk`` and the second run of ``mdt_xsp`` were started on commit
-ff43497, whose RTL of these units is that of commit 4189a80.
+ff43497, whose RTL of these units is that of commit 4189a80 apart from
+the renames of ``mdt_xsp`` (section 1.1).
+
+The second run of ``mdt_xsp`` (commit ff43497, with the 0.4 ns hold
+margin of section 4) meets every target, which the table gives. It took
+108 minutes with two threads beside two other layout runs and the check
+run, and detailed routing cleared 3,625 violations. Its first run (commit
+cc60fb4) had missed hold at the fast corner by 0.003 ns at a data input of
+the template spectrum macro, and the larger margin gives 0.166 ns there.
