@@ -148,17 +148,21 @@ K10   The check run has not been timed on an otherwise idle 8-core
       214709d took 95 minutes against the 100 allowed, with 319 passed, 0
       failed, so the margin is 5 minutes. Before the scheme it took 31
       minutes on commit 1e4b2ae on eight idle cores.
-K13   The final synthesis has not been run on the RTL of this release.
-      Since commit cac5787 the scheduler flushes a template job on a lane
-      with no channel (Design Review, CR-25), CLR_STAT copies the counters
-      into the SNAP_* registers (``mdt_reg``, ``mdt_reg_stat``) and a STOP
-      cancels the frames not yet fired (``mdt_sch``, ``mdt_seq``). The
-      figures of ``make synth``, ``make synth-report``, ``make sta`` and
-      ``make gls`` are those of commit cac5787 (Synthesis and Timing,
-      Gate-Level Simulation). The signal renames of the transforms, of
-      ``mdt_xsp`` and of the histogram engines are proved equivalent by
-      ``make equiv-names`` (Layout document, section 1.1) and change no
-      netlist.
+K13   The gate-level simulation fails on the netlist of the final RTL.
+      ``make synth``, ``make synth-report`` and ``make sta`` on commit
+      4517482 give 839,777 cells and every register path above the 3 ns
+      margin (Synthesis and Timing, sections 2.5 and 3.7), and ``make
+      gls`` on that netlist passes its reset test. Its frames test in
+      Icarus stops at cycle 2,494 because ``m_axi_awvalid`` is unknown.
+      The unknown value reaches ``mdt_wr`` from the record valid of lane 0,
+      which takes it from the candidate register ``pk_cand_s3`` of
+      ``mdt_pk_cand`` in the cycle that ends a channel, one cycle before
+      ``pk_final_pend_q`` holds it. The RTL of the same bench, with random
+      initial values in Verilator, passes, and ``mdt_pk`` has not changed
+      since commit cac5787, whose netlist passed. Whether a register
+      without reset or an unwritten SRAM word decides that candidate in
+      the RTL too, or the cell models pass an unknown value that the RTL
+      expression masks, has not been decided.
 K14   No check run has passed on the final commit of this release
       candidate. ``.ci/run`` on a fresh clone of commit 25bc109 ended with
       315 passed, 4 failed, in 59 minutes: the mutant rows M07, M08 and
@@ -209,7 +213,7 @@ that are not failures of a stated target.
   with the seven-pulse code the 50-photon echo was found in 6 of 12
   MULTI_EVENT channels and in none of the 12 FIRST_PHOTON channels.
 - Hold is not met with ideal clocks before placement (``make sta`` on
-  the release RTL, commit cac5787: worst -0.981 ns at the slow corner and
+  commits cac5787 and 4517482: worst -0.981 ns at the slow corner and
   -0.524 ns at the fast corner, at SRAM data-in pins). It is left to the
   repair after clock-tree synthesis. For the same reason removal at the
   reset pins is below 0 ns at the fast corner (-0.083 ns worst, every pin

@@ -238,6 +238,44 @@ differences, up to 893 cells in ``mdt_sch``, therefore come from the
 mapping and not from the logic. The synthesis took 100 minutes on the
 shared machine. Section 3.6 gives the timing of this netlist.
 
+2.5 Final RTL
+-------------
+
+Since commit cac5787 the RTL has changed in ``mdt_sch`` and ``mdt_seq``
+(a STOP cancels every prepared frame not yet fired, and a template job on
+a lane with no channel is flushed), in ``mdt_reg`` and ``mdt_reg_stat``
+(CLR_STAT copies every counter into its SNAP_* register), and by signal
+renames that ``make equiv-names`` proves equivalent. The following table
+gives every unit of commit 4517482, measured by ``make synth`` and ``make
+synth-report`` on a clean export of the commit. The synthesis took 51
+minutes beside three layout runs.
+
+======== ========= ======= =============== ========== ====== ================
+Unit     Instances   Cells Cell area (um2) Flip-flops Macros Macro area (um2)
+======== ========= ======= =============== ========== ====== ================
+mdt_tdc          1  30,097         630,560      7,052      0                0
+mdt_hst          1  19,192         342,101      2,963     32        4,485,846
+mdt_seq          1   1,056          19,969        229      0                0
+mdt_sch          1  13,284         200,549      1,616      0                0
+mdt_pil          2  56,797         843,557      5,906      0                0
+mdt_fir          2  92,381       1,238,460      6,564      0                0
+mdt_ffw          2 241,640       3,533,615     25,298     16          997,347
+mdt_xsp          2  28,477         370,558      1,788      4          626,731
+mdt_fiv          2 249,003       3,635,282     25,284     16        1,232,277
+mdt_pk           2  93,859       1,712,137     16,998      0                0
+mdt_wr           1   7,870         200,006      2,271      4          385,067
+mdt_reg          1   6,118         114,808      1,087      1           88,482
+top glue         -       3             105          2      0                0
+total            - 839,777      12,841,708     97,058     73        7,815,749
+======== ========= ======= =============== ========== ====== ================
+
+The block is 20.66 mm2, of which 12.84 mm2 are standard cells, and has
+2,761 cells and 232 flip-flops more than at commit cac5787. ``mdt_reg``
+grows by 1,043 cells and 224 flip-flops with the SNAP_* registers, and
+``mdt_sch`` by 1,770 cells and 8 flip-flops with the STOP cancel and the
+flush. The other differences
+come from the mapping.
+
 3 Timing before Placement
 =========================
 
@@ -602,6 +640,46 @@ Bit 12 of ``reg_ring_size`` reaches ``mdt_wr`` through an
 ``sg13g2_inv_1`` in ``mdt_reg`` (``u_reg/_3130_``), because the reset
 value of RING_SIZE (4,096) sets that bit (section 3.2). Before the check
 accepted inverters it failed on this bit alone.
+
+3.7 Results of Commit 4517482
+-----------------------------
+
+The following table gives ``make sta`` with the checks of sections 3.1 to
+3.3 on the netlist of section 2.5. Slacks are in ns.
+
+======================================= ================ ================
+Figure                                  Slow             Fast
+======================================= ================ ================
+setup, ``in2out`` (``penable`` to       1.591            1.976
+``pslverr``)
+setup, ``in2reg`` (``paddr[2]`` to      3.996            5.902
+``mdt_reg`` ``reg_wv``)
+setup, ``reg2out`` (``mdt_reg``         4.347            6.028
+``reg_wv`` to ``pslverr``)
+setup, ``reg2reg`` (``mdt_reg``         3.695            9.014
+template macro to ``reg_scan_abs_s2``)
+register paths under 3 ns               none             none
+hold, worst (``mdt_xsp`` ``tpl_low_q``  -0.981           -0.524
+to the template macro ``A_DIN``)
+hold, endpoints below zero              3,381            85,334
+register input pins checked             207,868          207,868
+ports without a delay                   0                0
+unclocked pins, multiple clocks, loops  0                0
+unconstrained endpoints                 6,642, waived    6,642, waived
+loads of ``rst_n``                      2, in            2, in
+                                        ``mdt_rst_sync`` ``mdt_rst_sync``
+flop inputs of ``mdt_reg`` and          pass             pass
+``mdt_wr``
+asynchronous pins from the synchronizer 14,130           14,130
+asynchronous pins tied inactive         82,926           82,926
+recovery, worst slack (ns)              11.806           12.068
+removal, worst slack (ns)               0.157            -0.083
+======================================= ================ ================
+
+Every register path keeps the 3 ns margin at both corners, and every
+check passes. Hold and removal before placement are as on commit cac5787,
+for the reasons of sections 3.3 and 3.6. The 232 more reset pins are the
+SNAP_* registers and the cancel state of the scheduler.
 
 4 Multiplier Mapping
 ====================
