@@ -132,7 +132,14 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       tie either. The misses are ties that the chain's rounding error
       decides, and the figures are the same before and after this release
       (seed 1 with ``make run-top.<case>``, and seeds 1 and 2 in the check
-      run of ``.ci/run``). Seeds 3 to 10 have not been run on this release.
+      run of ``.ci/run``). The 25 CODED top-level cases ran with seeds 3 to
+      7 on commit ff43497 (``make test`` with ``SEEDS`` set to each seed in
+      turn), and every float figure and miss class came out exactly as with
+      seeds 1 and 2, with no failure line other than the float check. The
+      seed sets the random initial state and the PPROT sequence and not the
+      photon, memory or template stimulus (Verification Plan, section 6.1),
+      so these runs show that the misses do not depend on the initial
+      state. Seeds 8 to 10 were not run.
 K9    The feedback delays of 32 and 64 samples of the transforms are still
       flops in the release RTL (commit cac5787, Transforms Datasheet,
       section 6). At 36 and 42 bits a sample they hold 1,152 to 2,688
@@ -330,7 +337,15 @@ that are not failures of a stated target.
   makes the case fail until its row is updated.
 - The top-level cases last ran with seeds 3 to 10 of the random initial
   state on commit fc552d5 (Verification Plan, section 6.1). Later RTL has
-  run them with seeds 1 and 2 only.
+  run them with seeds 1 and 2 only, apart from the CODED top-level cases,
+  which ran with seeds 3 to 7 on commit ff43497.
+- Ten CODED top-level cases make no float comparison of their ranges
+  (``coded_short``, ``saturate_coded``, the four ``coded_mask_*`` cases,
+  ``coded_mixed_2048``, ``coded_switch_512``, ``coded_first_used_512`` and
+  ``coded_stop_2048``). They check their records bit-exact against the
+  frame reference model, and the 99 % range target is measured only in
+  ``coded_2048``, ``coded_512`` and the ``coded_auto_*`` and
+  ``coded_zs_*`` cases.
 - The check run of ``.ci/run`` runs seed 1 of every case and seed 2 of the
   CODED top-level cases only. Seed 2 of the other cases runs in ``make
   check-seeds``, outside CI, so a fault that only the random initial state
