@@ -161,15 +161,21 @@ K13   The gate-level simulation fails on the netlist of the final RTL.
       margin (Synthesis and Timing, sections 2.5 and 3.7), and ``make
       gls`` on that netlist passes its reset test. Its frames test in
       Icarus stops at cycle 2,494 because ``m_axi_awvalid`` is unknown.
-      The unknown value reaches ``mdt_wr`` from the record valid of lane 0,
-      which takes it from the candidate register ``pk_cand_s3`` of
-      ``mdt_pk_cand`` in the cycle that ends a channel, one cycle before
-      ``pk_final_pend_q`` holds it. The RTL of the same bench, with random
-      initial values in Verilator, passes, and ``mdt_pk`` has not changed
-      since commit cac5787, whose netlist passed. Whether a register
-      without reset or an unwritten SRAM word decides that candidate in
-      the RTL too, or the cell models pass an unknown value that the RTL
-      expression masks, has not been decided.
+      The unknown value reaches ``mdt_wr`` from the record valid of lane 0.
+      It starts in the sorted-segment registers ``pil_sorted`` of
+      ``mdt_pil_bg``, which have no reset. The RTL takes a slot at or above
+      the kept count as larger whatever it holds, but the mapped logic
+      merges that test into the comparator, so a cell model with an unknown
+      slot gives an unknown write select. A three-valued evaluation of that
+      cone on the simulated values gave the RTL's decision with each of 200
+      random fills of the unwritten slot. The unknown value then runs
+      through the background median into the threshold table of ``mdt_pk``
+      and out at the first channel end where only the threshold decides a
+      candidate. This is pessimism of the gate-level simulation started
+      from unknown values, not a fault of the design, while the RTL run
+      starts every flop without reset from a random 0 or 1. The gate-level
+      bench does not yet do the same, so ``make gls`` has no passing frames
+      test on this netlist.
 K14   No check run has passed on the final commit of this release
       candidate. ``.ci/run`` on a fresh clone of commit 25bc109 ended with
       315 passed, 4 failed, in 59 minutes: the mutant rows M07, M08 and
