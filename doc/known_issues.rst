@@ -56,9 +56,10 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       -1.793 ns with the 5 ns block-port budget (commit 1e4b2ae). A reset
       buffer tree built before placement, or one more reset synchronizer
       stage inside each unit, would close these paths, and neither is
-      made in this release. ``mdt_fir`` and ``mdt_pk`` have no finished
-      run. Their runs of earlier sessions were ended in detailed routing
-      or lost with the machine, and runs of both were started on commit ff43497. ``mdt_seq``, ``mdt_reg``,
+      made in this release. ``mdt_pk`` meets every target in its first
+      finished run (commit ff43497). ``mdt_fir`` has no finished run. Its
+      runs of earlier sessions were ended in detailed routing or lost with
+      the machine, and a run was started on commit ff43497. ``mdt_seq``, ``mdt_reg``,
       ``mdt_sch`` and ``mdt_pil`` have no run on their present RTL. The peak unit has no size-dependent
       logic. The wires between the transform blocks are in no run. The
       block runs time every port against the unit budgets of 5 ns and 0 ns,

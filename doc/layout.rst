@@ -550,6 +550,7 @@ sdf_fiv_tw4  cc60fb4 16,705      0   198,278 37.8  0.376 1.473  0.614  0.115    
 sdf_ffw_tw3  cc60fb4 15,920      0   205,838 40.6  1.379 4.887  0.671  0.115        0   0 met
 sdf_fiv_tw3  cc60fb4 17,880      0   230,102 40.5  0.345 4.464  0.691  0.141        0   0 met
 mdt_xsp      ff43497 17,144      2   539,773 37.9  0.263 4.413  0.607  0.166        0   0 met
+mdt_pk       ff43497 68,550      0 1,159,980 48.2  0.032 4.348  0.545  0.048        0   0 met
 mdt_tdc      4189a80 51,543      0   918,159 51.9 -0.143 4.248  0.599  0.081        0   0 missed
 mdt_hst      4189a80 39,203     32 5,100,580 37.0 -1.051 0.878  0.504  0.085        0   0 missed
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
@@ -855,3 +856,11 @@ margin of section 4) meets every target, which the table gives. It took
 run, and detailed routing cleared 3,625 violations. Its first run (commit
 cc60fb4) had missed hold at the fast corner by 0.003 ns at a data input of
 the template spectrum macro, and the larger margin gives 0.166 ns there.
+
+The first finished run of ``mdt_pk`` (commit ff43497, the unit's RTL of
+the release) meets every target, with 0.032 ns of setup slack at the slow
+corner. It took 175 minutes with two threads, and detailed routing cleared
+15,459 violations. Its worst setup path is also the recovery of the unit
+reset, from ``rst_n`` to a count register of the record information FIFO
+(``u_rec/u_info_fifo/fifo_count[0]``), which meets the flop-input class
+with that 0.032 ns.
