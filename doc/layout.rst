@@ -520,19 +520,19 @@ modules with the same statistics at both commits, apart from
 release RTL with the flop-input class of ``mdt_wr`` and the hold margins
 of section 4. Commit cc60fb4 has the RTL and layout constraints of commit
 955dc2c (only the timing-check scripts of ``make sta`` changed between
-them). The RTL of ``mdt_seq``, ``mdt_reg``, ``mdt_sch`` and ``mdt_pil``
-has changed since their runs: the flush of a template job on a lane with
+them). The RTL of ``mdt_reg``, ``mdt_sch`` and ``mdt_pil`` has changed since
+their runs: the flush of a template job on a lane with
 no channel in ``mdt_sch`` (commit 4190626, Design Review, CR-25), the
 SNAP_* registers of CLR_STAT in ``mdt_reg`` (commit b809f8c) and the
-STOP cancel in ``mdt_sch`` and ``mdt_seq`` (commit 006116f). Their rows
-are those of the earlier RTL. Cells and area are those of the finished layout, with clock
+STOP cancel in ``mdt_sch`` (commit 006116f). Their rows are those of the
+earlier RTL. Cells and area are those of the finished layout, with clock
 and repair buffers. Slack is in ns.
 
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
 Unit         Commit  Cells  Macros Area      Util Setup  Setup Hold   Hold   Unrouted DRC Result
                                    (um2)     (%)  slow   fast  slow   fast
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
-mdt_seq      bfeea76  1,837      0    31,286 55.5  1.701 5.018  0.746  0.168        0   0 met
+mdt_seq      ff43497  1,886      0    31,705 55.3  1.996 5.115  0.656  0.177        0   0 met
 mdt_sch      bfeea76 19,060      0   292,813 52.0  0.224 1.421  0.794  0.172        0   0 met
 mdt_pil      f1eb69d 36,640      0   546,352 44.0  0.284 4.475  0.593  0.088        0   0 met
 sdf_plan     915bd48 12,788      0   186,901 44.6  0.440 4.531  0.700  0.138        0   0 met
@@ -550,6 +550,7 @@ sdf_fiv_tw4  cc60fb4 16,705      0   198,278 37.8  0.376 1.473  0.614  0.115    
 sdf_ffw_tw3  cc60fb4 15,920      0   205,838 40.6  1.379 4.887  0.671  0.115        0   0 met
 sdf_fiv_tw3  cc60fb4 17,880      0   230,102 40.5  0.345 4.464  0.691  0.141        0   0 met
 mdt_xsp      ff43497 17,144      2   539,773 37.9  0.263 4.413  0.607  0.166        0   0 met
+mdt_fir      ff43497 54,362      0   724,804 41.1  0.496 4.583  0.587  0.088        0   0 met
 mdt_pk       ff43497 68,550      0 1,159,980 48.2  0.032 4.348  0.545  0.048        0   0 met
 mdt_tdc      4189a80 51,543      0   918,159 51.9 -0.143 4.248  0.599  0.081        0   0 missed
 mdt_hst      4189a80 39,203     32 5,100,580 37.0 -1.051 0.878  0.504  0.085        0   0 missed
@@ -864,3 +865,10 @@ corner. It took 175 minutes with two threads, and detailed routing cleared
 reset, from ``rst_n`` to a count register of the record information FIFO
 (``u_rec/u_info_fifo/fifo_count[0]``), which meets the flop-input class
 with that 0.032 ns.
+
+The first finished run of ``mdt_fir`` (commit ff43497) meets every target.
+It took 198 minutes with two threads, and detailed routing cleared 25,835
+violations. The run of ``mdt_seq`` on its present RTL (commit ff43497,
+with the STOP cancel of commit 006116f) took 7 minutes and meets every
+target, so its row now gives that run in place of the run of commit
+bfeea76.
