@@ -520,8 +520,7 @@ modules with the same statistics at both commits, apart from
 release RTL with the flop-input class of ``mdt_wr`` and the hold margins
 of section 4. Commit cc60fb4 has the RTL and layout constraints of commit
 955dc2c (only the timing-check scripts of ``make sta`` changed between
-them). The RTL of ``mdt_reg``, ``mdt_sch`` and ``mdt_pil`` has changed since
-their runs: the flush of a template job on a lane with
+them). The RTL of ``mdt_reg`` and ``mdt_sch`` has changed since their runs: the flush of a template job on a lane with
 no channel in ``mdt_sch`` (commit 4190626, Design Review, CR-25), the
 SNAP_* registers of CLR_STAT in ``mdt_reg`` (commit b809f8c) and the
 STOP cancel in ``mdt_sch`` (commit 006116f). Their rows are those of the
@@ -534,7 +533,7 @@ Unit         Commit  Cells  Macros Area      Util Setup  Setup Hold   Hold   Unr
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
 mdt_seq      ff43497  1,886      0    31,705 55.3  1.996 5.115  0.656  0.177        0   0 met
 mdt_sch      bfeea76 19,060      0   292,813 52.0  0.224 1.421  0.794  0.172        0   0 met
-mdt_pil      f1eb69d 36,640      0   546,352 44.0  0.284 4.475  0.593  0.088        0   0 met
+mdt_pil      ff43497 34,558      0   503,110 42.6  0.054 4.392  0.538  0.074        0   0 met
 sdf_plan     915bd48 12,788      0   186,901 44.6  0.440 4.531  0.700  0.138        0   0 met
 sdf_ffw_ctl  4565536  3,373      0    52,654 52.5  0.170 1.393  0.662  0.135        0   0 met
 sdf_fiv_ctl  4565536    895      0    16,484 66.7  0.386 1.473  0.741  0.161        0   0 met
@@ -872,3 +871,9 @@ violations. The run of ``mdt_seq`` on its present RTL (commit ff43497,
 with the STOP cancel of commit 006116f) took 7 minutes and meets every
 target, so its row now gives that run in place of the run of commit
 bfeea76.
+
+The run of ``mdt_pil`` on its present RTL (commit ff43497, with the job
+slot table) took 85 minutes with two threads, detailed routing cleared
+15,949 violations, and it meets every target with 0.054 ns of setup slack
+at the slow corner. Its row gives that run in place of the run of commit
+f1eb69d.
