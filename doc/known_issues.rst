@@ -24,8 +24,8 @@ K3    The latency target is measured from the last accepted timestamp, so
       Frames whose last shot takes an event stay within the target
       (``top.dark_last_512``).
 K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
-      time, because the full design (837,016 cells, 20.64 mm2 with the SRAM
-      macros, commit cac5787) is far above what the flow routes in a few
+      time, because the full design (839,777 cells, 20.66 mm2 with the SRAM
+      macros, ``make synth`` on commit 4517482) is far above what the flow routes in a few
       hours. All twelve blocks of the transforms (plan engine, two
       control blocks, four feedback stages and four twiddle slots) meet
       every layout target, and their RTL has changed since only by the
