@@ -148,11 +148,15 @@ K9    The feedback delays of 32 and 64 samples of the transforms are still
 K10   The check run has not been timed on an otherwise idle 8-core
       machine since its present scheme (seed 1 for every case, seeds 1 and
       2 for the CODED top-level cases, each mutant against its cases in
-      ``dv/mutants/cases.tsv``, every step under one job server). On two
-      cores (``taskset -c 0,1``) ``.ci/run`` on a fresh clone of commit
-      214709d took 95 minutes against the 100 allowed, with 319 passed, 0
-      failed, so the margin is 5 minutes. Before the scheme it took 31
-      minutes on commit 1e4b2ae on eight idle cores.
+      ``dv/mutants/cases.tsv``, every step under one job server), because
+      layout runs shared the machine in every session since. On two cores
+      (``taskset -c 0,1``) ``.ci/run`` on a fresh clone took 95 minutes on
+      commit 214709d, 84 minutes on commit ff43497 and 82 minutes on
+      commit f7fdbb3 against the 100 allowed, with the eight other cores
+      busy with layout runs and the simulations of other work. The landing
+      check of commit ff43497 took 23 minutes on a machine whose core count
+      is not recorded here. Before the scheme it took 31 minutes on commit
+      1e4b2ae on eight idle cores.
 K13   The gate-level simulation fails on the netlist of the final RTL.
       ``make synth``, ``make synth-report`` and ``make sta`` on commit
       4517482 give 839,777 cells and every register path above the 3 ns
@@ -174,21 +178,19 @@ K13   The gate-level simulation fails on the netlist of the final RTL.
       starts every flop without reset from a random 0 or 1. The gate-level
       bench does not yet do the same, so ``make gls`` has no passing frames
       test on this netlist.
-K14   No check run has passed on the final commit of this release
-      candidate. ``.ci/run`` on a fresh clone of commit 25bc109 ended with
-      315 passed, 4 failed, in 59 minutes: the mutant rows M07, M08 and
-      M09 and ``make coverage-report``, whose line references had not
-      followed the scheduler change of commit 4190626. Commits 7b8513a and
-      ecb2bdf move them, ``make coverage-report`` on that run's coverage
-      files then passed (1,857 of 1,866 lines, 1,228 of 1,230 branches),
-      and ``scripts/mutants.sh run`` with the scheduler alone killed the
-      three rows. On commit 214709d the check run passed on two cores
-      (K10). The top bench changes of commit e7297e7 (STAT_STALL of a held
-      frame cancelled by a STOP, the frames of ``top.stat_saturate``'s
-      timed-out run) came after it; ``make test-top`` with
-      ``SEEDS="1 2"`` on the eleven cases they touch passed nine and
-      matched the two K15 signatures on commit 4189a80, but the whole
-      check run and ``make check-seeds`` have not been repeated since.
+K14   ``make check-seeds`` has not run on the bench of the final commit.
+      It passed on commit ff43497 (271 passed, 0 failed, 3 known failures
+      with their signatures, 92 minutes), whose RTL is the final RTL. The
+      bench changes after it (``run_frames`` counting checked frame
+      records, the set-up of ``top.ports_clr_sat`` and
+      ``top.ports_clr_rdrop``, six new port cases) ran with seeds 1 and 2
+      on the cases they touch: every ``top.ports_*`` case, ``top.ring_full``
+      and ``top.stat_saturate`` passed (``make test`` with ``SEEDS="1 2"``
+      on commit f6bf753), and ``.ci/run`` on a fresh clone of commit
+      f7fdbb3 passed with seed 1 of every case (340 passed, 0 failed).
+      Seed 2 of the other top-level cases has not run with the new
+      ``run_frames``, which leaves a case without dropped records as it
+      was.
 ===== ======================================================================
 
 2 Limitations

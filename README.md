@@ -93,11 +93,15 @@ cases that its unit's rows list. Every Verilated bench is compiled through
 ccache with its cache in the build folder, so a mutant compiles little more
 than the C++ that its fault changes. CI allows 100 minutes on two cores
 (`taskset -c 0,1 bash .ci/run`), and the aim is half an hour on eight.
-Under `taskset -c 0,1`, `.ci/run` on a fresh clone of commit 214709d
-took 95 minutes (5,702 s) and ended with 319 passed, 0 failed, the
-fourteen listed known failures reported with their matched failure lines
-and not counted. The test step took 5,696 s and the mutants 1,380 s of it,
-side by side. Before this scheme, when every case ran with seeds 1 and 2
+Under `taskset -c 0,1`, `.ci/run` on a fresh clone of commit f7fdbb3
+took 82 minutes (4,940 s) and ended with 340 passed, 0 failed, the eleven
+listed known failures reported with their matched failure lines and not
+counted. The test step took 4,930 s and the mutants 891 s of it, side by
+side. On commit ff43497 it took 84 minutes (5,063 s, 332 passed, 0
+failed), and the check run of that commit's landing took 1,366 s (23
+minutes) on a machine whose core count is not recorded here. No run of the
+present scheme has been timed on an otherwise idle 8-core machine (known
+issue K10). Before this scheme, when every case ran with seeds 1 and 2
 and every mutant ran the cases of its bench, `.ci/run` on a fresh clone of
 commit 1e4b2ae took 31 minutes on an otherwise idle 8-core machine (319
 passed, 0 failed), and the check run of its landing took 53 minutes.
@@ -147,13 +151,13 @@ been run on it (known issue K6).
 | Events lost at 16 channels, one event per 4 cycles each with 4-event bursts, all on one bin | none | none in the `hst` cases at the specified rate and in `top.rate_burst` (1,920 events a frame on each of the 16 channels). Seed 1 on commit 955dc2c (release RTL), seeds 3 to 6 on commit 590c61c (`top.rate_burst`) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
 | Histogram totals against accepted events | equal exactly | every bin read equals the scoreboard's count of accepted events in every `hst` case, and CH_RATE of every channel equals the 1,920 events sent a frame in `top.rate_burst`. Seed 1 on commit 955dc2c (release RTL) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
 | Range within 1/16 bin of the float model, detections at peak SNR of 10 or more, misses printed | at least 99 % of detections | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131, seeds 3 to 6, commit 590c61c). Peak unit 384 of 384 (commits a8f2cf7 and 955dc2c). CODED lane model 150 of 150 (commit fc947cd). CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips (seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef), 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %, seeds 1 and 2, commit fc552d5) and 99.5 % with chips of random height (commit 590c61c). Every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8). The same figures with seed 1 on the RTL of this release; rounding to the grid of exact values was worked out and is not built, because the chain's error is above half the grid in every miss (Transforms datasheet, section 7.2) | `make test-top`, `make test-pk`, `make test-lmodel` |
-| Code coverage of the shipped RTL | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 99.5 % of lines (1,857 of 1,866), 99.8 % of branches (1,228 of 1,230), every cover point hit, from 312 coverage files of 287 cases (seed 1, and seeds 1 and 2 of the 25 CODED top-level cases), the fourteen listed known failures included with their matched failure lines (`.ci/run` under `taskset -c 0,1` on a fresh clone of commit 214709d). With two seeds of every case: the same line and branch counts on commit 25bc109 with the exclusions of commit ecb2bdf | `make check` (instrumented runs, then `make coverage-report`) |
-| Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by its case in `dv/mutants/cases.tsv` after that case passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` under `taskset -c 0,1` on a fresh clone of commit 214709d) | `make mutants` |
+| Code coverage of the shipped RTL | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 99.5 % of lines (1,868 of 1,877), 99.7 % of branches (1,242 of 1,246), every cover point hit, from 330 coverage files of 305 cases (seed 1, and seeds 1 and 2 of the 25 CODED top-level cases), the eleven listed known failures included with their matched failure lines (`.ci/run` under `taskset -c 0,1` on a fresh clone of commit f7fdbb3) | `make check` (instrumented runs, then `make coverage-report`) |
+| Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by its case in `dv/mutants/cases.tsv` after that case passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` under `taskset -c 0,1` on a fresh clone of commit f7fdbb3, and the same on 214709d and ff43497) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 839,777 cells, 97,058 flip-flops, 20.66 mm2 with 7.82 mm2 of SRAM macros (commit 4517482, the final RTL; 837,016 cells on commit cac5787) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns (margin before placement, Synthesis and Timing, section 3) | 3.695 ns slow corner, 9.014 ns fast corner, no register path under 3 ns. Worst port path 1.591 ns (penable to pslverr). No untimed path apart from the waived SRAM test inputs, the flop-input checks of `mdt_reg` and `mdt_wr` pass, recovery from the reset synchronizer met by 11.806 ns (commit 4517482, Synthesis and Timing, section 3.7) | `make sta` |
 | Layout at 80 MHz, slow and fast corners, separate minimum and maximum delays on every port | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Met: `mdt_xsp` (ff43497, second run, worst setup 0.263 ns and hold 0.166 ns), `mdt_pk` (ff43497, worst setup 0.032 ns on the reset recovery and hold 0.048 ns), `mdt_fir`, `mdt_seq` and `mdt_pil` (ff43497), and all twelve blocks of the transforms: the plan engine `sdf_plan` (915bd48), the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl` (4565536), the feedback stages `sdf_ffw_bf6`, `sdf_ffw_bf9` and `sdf_ffw_bf10` and the twiddle slot `sdf_ffw_tw4` (955dc2c), and `sdf_fiv_bf6`, `sdf_fiv_bf10` (second run), `sdf_ffw_tw3`, `sdf_fiv_tw3` and `sdf_fiv_tw4` (cc60fb4), whose RTL has changed since only by the signal renames that `make equiv-names` proves equivalent; worst setup 0.170 ns and worst hold 0.115 ns of these runs. `mdt_reg` (cac5787) and `mdt_sch` (bfeea76) met on earlier RTL of their units, which has changed since (the SNAP_* registers in `mdt_reg`, the STOP cancel in `mdt_sch`). Missed: `mdt_wr` fourth run, setup -0.144 ns, hold -0.339 ns slow and -0.180 ns fast, every net routed and no DRC violation (6a198d8, listed after two missed runs; its fifth run was lost with the machine). `mdt_tdc` and `mdt_hst`, listed after two runs: every net routed, no DRC violation, hold met, setup -0.143 ns and -1.051 ns at the slow corner on the recovery of the unit reset (second runs, 4189a80, with the reset in the flop-input class; -0.489 ns and -1.793 ns in the first runs, 1e4b2ae; Layout, section 6, known issue K6) | `make pnr`, `make pnr-report` |
 | Gate-level simulation, netlist of `make synth` | one top-level test passes, and started from X in Icarus every control output is known after reset | Not met on the final RTL: on the netlist of commit 4517482 the reset test passes and the frames test stops at cycle 2,494 with `m_axi_awvalid` unknown (known issue K13). Reset and both frames passed, every record bit-exact, on the netlists of commits cac5787, 590c61c and ee5c25d | `make gls` |
-| Check run, `make check` through `.ci/run` | at most 100 minutes on two cores, aim of half an hour on eight | 95 minutes (5,702 s) under `taskset -c 0,1` on a fresh clone of commit 214709d, 319 passed, 0 failed. Before the present scheme: 31 minutes on commit 1e4b2ae on an otherwise idle 8-core machine, 26 minutes (commit 331ad69) and 32 minutes (commit de7554b) earlier; 41 to 59 minutes on machines shared with synthesis and layout runs (known issue K10) | `.ci/run` |
+| Check run, `make check` through `.ci/run` | at most 100 minutes on two cores, aim of half an hour on eight | 82 minutes (4,940 s) under `taskset -c 0,1` on a fresh clone of commit f7fdbb3, 340 passed, 0 failed, and 84 minutes (5,063 s) on commit ff43497. The landing check of commit ff43497 took 23 minutes (1,366 s) on a machine of unrecorded core count. Before the present scheme: 31 minutes on commit 1e4b2ae on an otherwise idle 8-core machine (known issue K10) | `.ci/run` |
 
 Known issues, including missed targets, are listed in the known-issues
 document in `doc/`.
