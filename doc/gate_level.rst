@@ -58,6 +58,7 @@ Variable            Meaning                                         Default
 ``GLS_FRAME_SIM``   simulator of the frames, ``icarus`` or          icarus
                     ``verilator``
 ``GLS_TIMEOUT``     limit of one simulation run, in seconds         7200
+``GLS_SEED``        seed of the start values of the Icarus frames   1
 =================== =============================================== ==========
 
 2 Netlist and Models
@@ -71,13 +72,14 @@ elaborates against the netlist as it does against the RTL.
 
 Icarus reads the kit's cell models (``sg13g2_stdcell.v`` and its UDPs) with
 ``-gno-specify``. The delayed signals of the timing checks then become
-copies of the cell inputs. Verilator does not take the kit's sequential
-UDPs, so its cell models are written from the typical Liberty view by
-``dv/gls/gls_cells.tcl`` (Yosys ``read_liberty``). ``make gls-cells``
-compares each of them with the kit's model, exhaustively for combinational
-cells and with 400 random steps for flip-flops and latches. Both simulators
-read the SRAM macros from the kit's Verilog views with ``FUNCTIONAL``
-defined, which selects the behavioural core without timing checks.
+copies of the cell inputs, which section 3.1 relies on. Verilator does not
+take the kit's sequential UDPs, so its cell models are written from the
+typical Liberty view by ``dv/gls/gls_cells.tcl`` (Yosys ``read_liberty``).
+``make gls-cells`` compares each of them with the kit's model, exhaustively
+for combinational cells and with 400 random steps for flip-flops and
+latches. Both simulators read the SRAM macros from the kit's Verilog views
+with ``FUNCTIONAL`` defined, which selects the behavioural core without
+timing checks.
 
 3 Checks
 ========
@@ -107,7 +109,8 @@ Check           Run      Passes when
                          the end of the run, ``ID``, ``STATUS`` and
                          ``IRQ_STATUS`` read their reset values and the reset
                          sweep ends after 1,024 cycles
-``gls.frames``  Icarus   the same start from X and reset, then both frames
+``gls.frames``  Icarus   random start values (section 3.1) and the same
+                         reset checks, then both frames
                          give every record and the frame record bit-exact
                          (stall count excepted), the interrupt, the
                          statistics and the channel counters as expected
@@ -115,6 +118,39 @@ Check           Run      Passes when
 
 A run passes when the simulator exits with 0, prints ``GLS PASS`` and never
 ``GLS FAIL``. ``make gls`` ends with a line ``gls: N passed, N failed``.
+
+3.1 Start Values
+----------------
+
+The Icarus frames run starts every flip-flop without reset and every SRAM
+word at a random 0 or 1, as the RTL run does with Verilator's random
+initial values. ``dv/gls/gls_init.py`` lists the ``sg13g2_dfrbpq`` cells
+whose ``RESET_B`` is tied to a tie-high cell and the macros of the netlist,
+and writes an include for the testbench into ``$(BUILD)/gls``. On the final
+netlist it lists 82,926 flip-flops and 47,104 words in 73 macros. The
+frames run passes ``+gls_seed``, and the testbench prints the count and
+the seed on a ``GLS random start values`` line. The reset run gets no
+seed, so it still starts from X, and the testbench stops if a reset check
+is given one.
+
+A force on the cell's ``Q`` does not change the state of the kit's UDP, so
+the include forces the cell's internal ``delayed_D`` over the first clock
+edge and releases it 1 ns after that edge, before any output is sampled.
+Icarus merges ``delayed_D`` with the net on ``D``, so the force holds that
+net and all its loads, and flip-flops that share a ``D`` net start with the
+same value. The macro words and read registers are written directly in the
+behavioural cores.
+
+Without the random start the final netlist stopped the frames run on
+cycle 2,494 with ``m_axi_awvalid`` unknown. The sorted segment registers
+of the background estimate (``pil_sorted`` in ``mdt_pil_bg``) have no
+reset. The RTL ignores the slots that have not been written
+(``slot >= pil_kept_base``), but synthesis merged that test into the
+compare, so an unknown slot gave an unknown select in gates. With any
+known slot values the mapped cone gives the RTL's decision, which a
+three-valued evaluation of the cone with 200 random fills confirmed. The
+unknown otherwise passed through the background median into the
+threshold table of ``mdt_pk`` and out to the AXI valid.
 
 4 Results
 =========

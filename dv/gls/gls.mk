@@ -20,6 +20,7 @@ GLS_STAT       ?= $(abspath $(dir $(GLS_NETLIST))/../../../../reports/ihp-sg13g2
 GLS_SYNTH_CORES ?= 2
 GLS_FRAME_SIM  ?= icarus
 GLS_TIMEOUT    ?= 7200
+GLS_SEED       ?= 1
 IVERILOG       ?= iverilog
 VVP            ?= vvp
 
@@ -44,7 +45,7 @@ GLS_VL_FLAGS    = --binary --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 # Both simulators read the SRAM views in their functional form, because the
 # timing form needs the specify blocks that both drop.
 GLS_IV_FLAGS    = -g2012 -gno-specify -DFUNCTIONAL -DMDT_GLS_MAX_BINS=$(GLS_MAX_BINS) \
-                  -I$(RTL_INC) -Idv/gls -s tb_mdt_gls
+                  -DMDT_GLS_INIT -I$(RTL_INC) -Idv/gls -I$(GLS_DIR) -s tb_mdt_gls
 
 # Verdict of one run: exit status, a final GLS PASS and no GLS FAIL
 gls_verdict = rc=$$?; grep -h '^GLS \|CHECK PASS\|NOT CHECKED\|^frame ' $(1) | grep -v '^GLS netlist'; \
@@ -132,15 +133,22 @@ gls-expect: $(GLS_DIR)/expect.txt
 # ----------------------------------------------------------------------------
 # Icarus on the netlist with the kit's cell models
 # ----------------------------------------------------------------------------
-$(GLS_DIR)/iv/tb.vvp: $(GLS_DIR)/netlist.v $(GLS_TB) $(GLS_TB_DEPS)
+# Flops without reset and SRAM words, for the random start of the frames run
+$(GLS_DIR)/gls_init.svh: $(GLS_NETLIST) dv/gls/gls_init.py
+	@mkdir -p $(GLS_DIR)
+	@python3 dv/gls/gls_init.py $(GLS_NETLIST) $@.tmp mdt_top tb_mdt_gls.u_dut && mv $@.tmp $@
+
+$(GLS_DIR)/iv/tb.vvp: $(GLS_DIR)/netlist.v $(GLS_DIR)/gls_init.svh $(GLS_TB) $(GLS_TB_DEPS)
 	@mkdir -p $(GLS_DIR)/iv
-	@$(IVERILOG) $(GLS_IV_FLAGS) -o $@ $(GLS_TB) $(GLS_DIR)/netlist.v \
+	@start=$$(date +%s); \
+	  $(IVERILOG) $(GLS_IV_FLAGS) -o $@ $(GLS_TB) $(GLS_DIR)/netlist.v \
 	  $(addprefix -l ,$(STDCELL_V) $(GLS_SRAM_V)) > $(GLS_DIR)/iv/build.log 2>&1; \
 	  rc=$$?; if [ $$rc -ne 0 ] || grep -q 'error' $(GLS_DIR)/iv/build.log; then \
 	    grep -v 'sorry: ifnone\|Timing checks' $(GLS_DIR)/iv/build.log | tail -20; \
-	    rm -f $@; echo "GLS FAIL Icarus build"; exit 1; fi
+	    rm -f $@; echo "GLS FAIL Icarus build"; exit 1; fi; \
+	  echo "GLS TIME Icarus build $$(( $$(date +%s) - start )) s"
 
-# Reset from X: no random initial state, every flop and RAM word starts X
+# Reset from X: no random start values, every flop and RAM word starts X
 gls-reset: gls-netlist $(GLS_DIR)/iv/tb.vvp
 	@start=$$(date +%s); \
 	  cd $(GLS_DIR)/iv && timeout $(GLS_TIMEOUT) $(VVP) -n tb.vvp +gls_check=reset \
@@ -151,7 +159,7 @@ gls-reset: gls-netlist $(GLS_DIR)/iv/tb.vvp
 gls-frames-icarus: gls-netlist $(GLS_DIR)/iv/tb.vvp $(GLS_DIR)/expect.txt
 	@start=$$(date +%s); \
 	  cd $(GLS_DIR)/iv && timeout $(GLS_TIMEOUT) $(VVP) -n tb.vvp +gls_check=all \
-	    +gls_expect=../expect.txt > frames.log 2>&1; \
+	    +gls_seed=$(GLS_SEED) +gls_expect=../expect.txt > frames.log 2>&1; \
 	  $(call gls_verdict,frames.log,PULSE and CODED frames in Icarus); \
 	  echo "GLS TIME frames, Icarus $$(( $$(date +%s) - start )) s"
 

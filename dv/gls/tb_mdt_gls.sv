@@ -1016,6 +1016,50 @@ module tb_mdt_gls;
   endtask
 
   // ==========================================================================
+  // Start values of the netlist run
+  // ==========================================================================
+  // The frames run starts every flop without reset and every SRAM word from
+  // a random 0/1 value, as the RTL run does. Icarus would otherwise keep the
+  // X of unwritten pil_sorted slots in mdt_pil_bg, which the mapped compare
+  // no longer masks. The reset check keeps its all-X start.
+`ifdef MDT_GLS_INIT
+`include "gls_init.svh"
+`endif
+
+  initial begin : start_values
+    string  check;
+    integer seed;
+    reg     [31:0] draw;
+    if ($value$plusargs("gls_seed=%d", seed)) begin
+      check = "all";
+      void'($value$plusargs("gls_check=%s", check));
+      if (check == "reset") gls_fail("the reset check starts from X and takes no +gls_seed");
+`ifdef MDT_GLS_INIT
+      $display("GLS random start values for %0d flip-flops without reset, seed %0d",
+               GLS_INIT_FLOPS, seed);
+      $display("GLS random start values for %0d words in %0d SRAM macros", GLS_INIT_WORDS,
+               GLS_INIT_MACROS);
+      // middle bit, because the low bits of a congruential generator repeat
+      // after a short period
+      for (int i = 0; i < GLS_INIT_FLOPS; i++) begin
+        draw = $random(seed);
+        gls_init_bits[i] = draw[16];
+      end
+      gls_init_macros(seed);
+      // Icarus merges delayed_D with the net on D, so the force reaches that
+      // net and every flop on it. Release 1 ns after the edge, before any
+      // output is sampled on the falling edge.
+      gls_init_force();
+      @(posedge clk);
+      #1;
+      gls_init_release();
+`else
+      gls_fail("+gls_seed given to a bench built without the start-value list");
+`endif
+    end
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   // +gls_check=reset|pulse|coded|all, +gls_limit=<cycles>, and the expected
