@@ -199,6 +199,24 @@ Both frames give every record and the frame record bit-exact, 24 records
 in the PULSE frame and 29 in the CODED frame, with a stall count of 0, and
 ``make gls`` ended with 2 passed, 0 failed after 2,726 s.
 
+The following table gives ``make gls`` on the netlist of commit 4517482
+(839,777 cells with 73 SRAM macros), the first run with the random start
+values of section 3.1 (seed 1), on the shared machine beside three layout
+runs.
+
+=============== ======== ======= ========== ==================================
+Check           Run      Cycles  Wall time  Result
+=============== ======== ======= ========== ==================================
+``gls.reset``   Icarus   1,037   102 s      pass
+``gls.frames``  Icarus   8,769   1,138 s    pass
+=============== ======== ======= ========== ==================================
+
+Both frames give every record and the frame record bit-exact, 24 records
+in the PULSE frame and 29 in the CODED frame, with a stall count of 0.
+``make gls`` ended with 2 passed, 0 failed after 1,440 s, which includes
+the RTL run for the expected records and two Icarus builds of about
+55 s each.
+
 4.1 Unknowns from the Feedback Memories
 ---------------------------------------
 
