@@ -157,27 +157,24 @@ K10   The check run has not been timed on an otherwise idle 8-core
       check of commit ff43497 took 23 minutes on a machine whose core count
       is not recorded here. Before the scheme it took 31 minutes on commit
       1e4b2ae on eight idle cores.
-K13   The gate-level simulation fails on the netlist of the final RTL.
-      ``make synth``, ``make synth-report`` and ``make sta`` on commit
-      4517482 give 839,777 cells and every register path above the 3 ns
-      margin (Synthesis and Timing, sections 2.5 and 3.7), and ``make
-      gls`` on that netlist passes its reset test. Its frames test in
-      Icarus stops at cycle 2,494 because ``m_axi_awvalid`` is unknown.
-      The unknown value reaches ``mdt_wr`` from the record valid of lane 0.
-      It starts in the sorted-segment registers ``pil_sorted`` of
-      ``mdt_pil_bg``, which have no reset. The RTL takes a slot at or above
-      the kept count as larger whatever it holds, but the mapped logic
-      merges that test into the comparator, so a cell model with an unknown
-      slot gives an unknown write select. A three-valued evaluation of that
-      cone on the simulated values gave the RTL's decision with each of 200
-      random fills of the unwritten slot. The unknown value then runs
-      through the background median into the threshold table of ``mdt_pk``
-      and out at the first channel end where only the threshold decides a
-      candidate. This is pessimism of the gate-level simulation started
-      from unknown values, not a fault of the design, while the RTL run
-      starts every flop without reset from a random 0 or 1. The gate-level
-      bench does not yet do the same, so ``make gls`` has no passing frames
-      test on this netlist.
+K13   The gate-level frames test passes only with random start values.
+      On the netlist of commit 4517482 (``make synth``, 839,777 cells) the
+      frames test of ``make gls`` started from X stops at cycle 2,494
+      because ``m_axi_awvalid`` is unknown. The unknown value starts in the
+      sorted-segment registers ``pil_sorted`` of ``mdt_pil_bg``, which have
+      no reset. The RTL takes a slot at or above the kept count as larger
+      whatever it holds, but the mapped logic merges that test into the
+      comparator, so the cell models give an unknown write select. A
+      three-valued evaluation of that cone on the simulated values gave
+      the RTL's decision with each of 200 random fills of the unwritten
+      slot. The value then runs through the background median into the
+      threshold table of ``mdt_pk`` and out at the first channel end where
+      only the threshold decides a candidate. ``make gls`` therefore starts
+      the 82,926 flip-flops without reset and every SRAM word of the frames
+      test from random values, as the RTL run does, and then passes with
+      every record bit-exact (Gate-Level Simulation, section 3.1). Only
+      seed 1 of these start values has run, and the reset test still
+      starts from X.
 K14   ``make check-seeds`` has not run on the bench of the final commit.
       It passed on commit ff43497 (271 passed, 0 failed, 3 known failures
       with their signatures, 92 minutes), whose RTL is the final RTL. The
