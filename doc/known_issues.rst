@@ -30,12 +30,8 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       control blocks, four feedback stages and four twiddle slots) meet
       every layout target, and their RTL has changed since only by the
       signal renames that ``make equiv-names`` proves equivalent (Layout
-      document, sections 1.1 and 6). ``mdt_reg`` and ``mdt_sch`` met on earlier
-      RTL, which has changed since their runs: the STOP cancel in
-      ``mdt_sch`` (commit 006116f), the SNAP_* registers in ``mdt_reg`` and ``mdt_reg_stat``
-      (commit b809f8c), the template data one cycle later, the feeder
-      index and the flush of a template job on a lane with no channel in
-      ``mdt_sch``. ``mdt_wr`` is listed after two
+      document, sections 1.1 and 6). ``mdt_reg`` and ``mdt_sch`` meet every
+      target on their present RTL (commit ff43497). ``mdt_wr`` is listed after two
       missed runs: its fourth run (commit 6a198d8) routed every net without
       a DRC violation but misses setup by 0.144 ns at the slow corner and
       hold by 0.339 ns (slow) and 0.180 ns (fast), through hold buffers
@@ -56,8 +52,7 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       buffer tree built before placement, or one more reset synchronizer
       stage inside each unit, would close these paths, and neither is
       made in this release. ``mdt_pk``, ``mdt_fir``, ``mdt_seq`` and
-      ``mdt_pil`` meet every target in their runs of commit ff43497. ``mdt_reg`` and ``mdt_sch`` have
-      no finished run on their present RTL. The peak unit has no size-dependent
+      ``mdt_pil`` meet every target in their runs of commit ff43497. The peak unit has no size-dependent
       logic. The wires between the transform blocks are in no run. The
       block runs time every port against the unit budgets of 5 ns and 0 ns,
       which is pessimistic for the flop-to-flop paths that cross the blocks

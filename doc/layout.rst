@@ -520,11 +520,8 @@ modules with the same statistics at both commits, apart from
 release RTL with the flop-input class of ``mdt_wr`` and the hold margins
 of section 4. Commit cc60fb4 has the RTL and layout constraints of commit
 955dc2c (only the timing-check scripts of ``make sta`` changed between
-them). The RTL of ``mdt_reg`` and ``mdt_sch`` has changed since their runs: the flush of a template job on a lane with
-no channel in ``mdt_sch`` (commit 4190626, Design Review, CR-25), the
-SNAP_* registers of CLR_STAT in ``mdt_reg`` (commit b809f8c) and the
-STOP cancel in ``mdt_sch`` (commit 006116f). Their rows are those of the
-earlier RTL. Cells and area are those of the finished layout, with clock
+them). Every row of a unit gives a run on its present RTL, apart from the
+renames that ``make equiv-names`` proves equivalent (section 1.1). Cells and area are those of the finished layout, with clock
 and repair buffers. Slack is in ns.
 
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
@@ -532,12 +529,12 @@ Unit         Commit  Cells  Macros Area      Util Setup  Setup Hold   Hold   Unr
                                    (um2)     (%)  slow   fast  slow   fast
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
 mdt_seq      ff43497  1,886      0    31,705 55.3  1.996 5.115  0.656  0.177        0   0 met
-mdt_sch      bfeea76 19,060      0   292,813 52.0  0.224 1.421  0.794  0.172        0   0 met
+mdt_sch      ff43497 20,062      0   301,245 51.9  0.259 1.447  0.745  0.146        0   0 met
 mdt_pil      ff43497 34,558      0   503,110 42.6  0.054 4.392  0.538  0.074        0   0 met
 sdf_plan     915bd48 12,788      0   186,901 44.6  0.440 4.531  0.700  0.138        0   0 met
 sdf_ffw_ctl  4565536  3,373      0    52,654 52.5  0.170 1.393  0.662  0.135        0   0 met
 sdf_fiv_ctl  4565536    895      0    16,484 66.7  0.386 1.473  0.741  0.161        0   0 met
-mdt_reg      cac5787  8,180      1   224,150 42.8  0.200 1.459  0.628  0.121        0   0 met
+mdt_reg      ff43497 10,034      1   253,879 43.7  0.101 1.425  0.618  0.103        0   0 met
 sdf_ffw_bf6  955dc2c 13,968      0   272,924 50.9  0.335 4.479  0.653  0.125        0   0 met
 sdf_fiv_bf10 cc60fb4  6,165      2   323,044 39.1  0.307 4.410  0.617  0.119        0   0 met
 mdt_wr       6a198d8 16,061      4   692,105 41.6 -0.144 4.283 -0.339 -0.180        0   0 missed
@@ -877,3 +874,12 @@ slot table) took 85 minutes with two threads, detailed routing cleared
 15,949 violations, and it meets every target with 0.054 ns of setup slack
 at the slow corner. Its row gives that run in place of the run of commit
 f1eb69d.
+
+The runs of ``mdt_reg`` and ``mdt_sch`` on their present RTL (commit
+ff43497, with the SNAP_* registers of CLR_STAT and the STOP cancel) meet
+every target. They took 29 and 52 minutes with two threads, and detailed
+routing cleared 5,892 and 12,536 violations. Their rows give these runs in
+place of those of commits cac5787 and bfeea76. With them every unit and
+every block of the transforms has layout figures on its present RTL:
+every unit meets every target apart from ``mdt_wr``, ``mdt_tdc`` and
+``mdt_hst``, which are listed after two missed runs.
