@@ -49,6 +49,17 @@ module mdt_ffw (
   output wire [MDT_GAIN_W-1:0] ffw_gain;
 
   // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire ffw_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(ffw_rst_n)
+  );
+
+  // --------------------------------------------------------------------------
   // Input register, plan table and template peak
   // --------------------------------------------------------------------------
   wire ffw_start;
@@ -77,7 +88,7 @@ module mdt_ffw (
       .STAGES(NW)
   ) u_ctl (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (ffw_rst_n),
       .fir_valid      (fir_valid),
       .fir_data       (fir_data),
       .fir_sb         (fir_sb),
@@ -125,7 +136,7 @@ module mdt_ffw (
       .STAGES(NW)
   ) u_plan (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (ffw_rst_n),
       .plan_start     (ffw_start),
       .plan_tag       (ffw_cur_tag),
       .plan_job       (fir_sb[MDT_SB_JOB_LSB+:2]),
@@ -167,7 +178,7 @@ module mdt_ffw (
       .STAGES (NW)
   ) u_core (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (ffw_rst_n),
       .sch_snap      (sch_snap),
       .core_plan_mask(ffw_plan_masks),
       .core_in_valid (ffw_in_valid),

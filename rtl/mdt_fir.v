@@ -46,6 +46,17 @@ module mdt_fir (
   output reg fir_info_valid;
   output reg [MDT_FINFO_W-1:0] fir_info;
 
+  // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire fir_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(fir_rst_n)
+  );
+
   integer win_slot;
   integer same_slot;
   integer tap_slot;
@@ -68,8 +79,8 @@ module mdt_fir (
   reg [MDT_TAPS-1:1] fir_win_valid;
   reg fir_fire_w;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) begin
       fir_win_valid <= {(MDT_TAPS - 1) {1'b0}};
       fir_fire_w    <= 1'b0;
     end else begin
@@ -110,8 +121,8 @@ module mdt_fir (
   reg fir_coded_s1;
   reg [SHIFT_W-1:0] fir_shift_s1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fir_valid_s1 <= 1'b0;
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) fir_valid_s1 <= 1'b0;
     else fir_valid_s1 <= fir_fire_w;
   end
 
@@ -178,8 +189,8 @@ module mdt_fir (
   reg [D_W-1:0] fir_dly[DLY_FIRST:DLY_LAST];
   reg [DLY_LAST:DLY_FIRST] fir_valid_dly;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fir_valid_dly <= {(DLY_LAST - DLY_FIRST + 1) {1'b0}};
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) fir_valid_dly <= {(DLY_LAST - DLY_FIRST + 1) {1'b0}};
     else fir_valid_dly <= {fir_valid_dly[DLY_LAST-1:DLY_FIRST], fir_valid_s1};
   end
 
@@ -202,8 +213,8 @@ module mdt_fir (
   reg [D_W-1:0] fir_dly_s8;
   reg signed [SUM_W-1:0] fir_round_s8;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fir_valid_s8 <= 1'b0;
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) fir_valid_s8 <= 1'b0;
     else fir_valid_s8 <= fir_valid_dly[DLY_LAST];
   end
 
@@ -240,8 +251,8 @@ module mdt_fir (
     else fir_out_s8 = fir_shifted_s8[MDT_DATA_W-1:0];
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) begin
       fir_valid    <= 1'b0;
       fir_asat_run <= 1'b0;
     end else begin
@@ -274,8 +285,8 @@ module mdt_fir (
   wire signed [MDT_TPL_W-1:0] fir_sq_in = fir_tpl_take ? pil_data :
       {{(MDT_TPL_W - MDT_COEF_W) {fir_coef_pick[MDT_COEF_W-1]}}, fir_coef_pick};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) begin
       fir_coef_busy  <= 1'b0;
       fir_coef_index <= 4'd0;
       fir_coef_snap  <= 1'b0;
@@ -320,8 +331,8 @@ module mdt_fir (
   reg signed [MDT_TPL_W-1:0] fir_wt_x_w2;
   reg [IDX_W-1:0] fir_wt_index_w2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) begin
       fir_wt_tpl_w1  <= 1'b0;
       fir_wt_coef_w1 <= 1'b0;
       fir_wt_tpl_w2  <= 1'b0;
@@ -381,8 +392,8 @@ module mdt_fir (
   wire [CMAX_W-1:0] fir_tcmax_new = (fir_abs_w2 > fir_tcmax_base) ? fir_abs_w2 : fir_tcmax_base;
   wire [CMAX_W-1:0] fir_ccmax_new = (fir_abs_w2 > fir_ccmax_base) ? fir_abs_w2 : fir_ccmax_base;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) begin
       fir_tw1_acc  <= {MDT_W1_W{1'b0}};
       fir_tw2_acc  <= {MDT_W2_W{1'b0}};
       fir_tlen_acc <= {MDT_TLEN_W{1'b0}};
@@ -410,8 +421,8 @@ module mdt_fir (
   end
 
   // largest absolute weight
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) begin
       fir_tcmax_acc <= {CMAX_W{1'b0}};
       fir_tcmax     <= {CMAX_W{1'b0}};
       fir_ccmax     <= {CMAX_W{1'b0}};
@@ -430,8 +441,8 @@ module mdt_fir (
   wire fir_info_now = fir_valid_s8 && fir_job_first_s8 &&
       (fir_sb_s8[MDT_SB_JOB_LSB+:2] == MDT_JOB_DATA);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fir_info_valid <= 1'b0;
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) fir_info_valid <= 1'b0;
     else fir_info_valid <= fir_info_now;
   end
 
@@ -466,7 +477,7 @@ module mdt_fir (
       .DEPTH(SCALE_DEPTH)
   ) u_scale_queue (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (fir_rst_n),
       .fifo_push (fir_scale_push),
       .fifo_wdata(pil_scale),
       .fifo_pop  (fir_scale_pop),
@@ -476,8 +487,8 @@ module mdt_fir (
       .fifo_count()
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fir_scale <= {MDT_XS_W{1'b0}};
+  always @(posedge clk or negedge fir_rst_n) begin
+    if (!fir_rst_n) fir_scale <= {MDT_XS_W{1'b0}};
     else if (fir_scale_pop) fir_scale <= fir_scale_head;
   end
 

@@ -43,6 +43,17 @@ module mdt_fiv (
   output wire [SW-1:0] fiv_sb;
 
   // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire fiv_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(fiv_rst_n)
+  );
+
+  // --------------------------------------------------------------------------
   // Job tags, plan table and output rounding
   // --------------------------------------------------------------------------
   wire [TAG_W-1:0] fiv_cur_tag;
@@ -55,7 +66,7 @@ module mdt_fiv (
       .STAGES(NW)
   ) u_ctl (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (fiv_rst_n),
       .xsp_valid     (xsp_valid),
       .xsp_sb        (xsp_sb),
       .xsp_plan      (xsp_plan),
@@ -83,7 +94,7 @@ module mdt_fiv (
       .STAGES (NW)
   ) u_core (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (fiv_rst_n),
       .sch_snap      (sch_snap),
       .core_plan_mask(fiv_plan_masks),
       .core_in_valid (xsp_valid),

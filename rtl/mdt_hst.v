@@ -53,6 +53,17 @@ module mdt_hst (
   output wire hst_sweep_busy;
   output wire [1:0] hst_drained;
 
+  // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire hst_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(hst_rst_n)
+  );
+
   genvar c;
   genvar b;
   genvar l;
@@ -66,8 +77,8 @@ module mdt_hst (
   reg sweep_busy;
   reg [AW-1:0] sweep_addr;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge hst_rst_n) begin
+    if (!hst_rst_n) begin
       sweep_busy <= 1'b1;
       sweep_addr <= {AW{1'b0}};
     end else if (sweep_busy) begin
@@ -112,7 +123,7 @@ module mdt_hst (
           .TABLE_DEPTH(TABLE_DEPTH)
       ) u_eng (
           .clk              (clk),
-          .rst_n            (rst_n),
+          .rst_n            (hst_rst_n),
           .hst_eng_enable   (!sweep_busy),
           .tdc_hst_valid    (tdc_hst_valid[c]),
           .tdc_hst_data     (tdc_hst_data[c*MDT_EVT_W+:MDT_EVT_W]),
@@ -140,7 +151,7 @@ module mdt_hst (
           .MAX_BINS(MAX_BINS)
       ) u_rd (
           .clk             (clk),
-          .rst_n           (rst_n),
+          .rst_n           (hst_rst_n),
           .sch_rd_start    (sch_rd_start[l]),
           .sch_rd_chan     (sch_rd_chan[l*MDT_CHAN_W+:MDT_CHAN_W]),
           .sch_rd_buf      (sch_rd_buf[l]),
@@ -203,7 +214,7 @@ module mdt_hst (
             .WIDTH(WORD_W)
         ) u_bank (
             .clk      (clk),
-            .rst_n    (rst_n),
+            .rst_n    (hst_rst_n),
             .ram_en   (hst_bank_en[BANK]),
             .ram_we   (hst_bank_we[BANK]),
             .ram_addr (hst_bank_addr[BANK*AW+:AW]),

@@ -81,6 +81,17 @@ module mdt_pil (
   output wire pil_info_valid;
   output wire [MDT_PINFO_W-1:0] pil_info;
 
+  // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire pil_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(pil_rst_n)
+  );
+
   integer stage;
   integer shift;
 
@@ -104,8 +115,8 @@ module mdt_pil (
   reg [ MDT_SB_W-1:0] pil_sb_s1;
   reg [MDT_CNT_W-1:0] pil_early_s1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pil_valid_s1 <= 1'b0;
+  always @(posedge clk or negedge pil_rst_n) begin
+    if (!pil_rst_n) pil_valid_s1 <= 1'b0;
     else pil_valid_s1 <= lane_valid;
   end
 
@@ -144,8 +155,8 @@ module mdt_pil (
   wire pil_dead_s1 = pil_fp_s1 && (pil_dead_before_s1 || (pil_h_zero_s1 && (pil_d_cur_s1 <= 0)));
   wire pil_live_s1 = pil_fp_s1 && !pil_clamp_s1 && !pil_dead_s1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge pil_rst_n) begin
+    if (!pil_rst_n) begin
       pil_d_run    <= {D_W{1'b0}};
       pil_dead_run <= 1'b0;
     end else if (pil_valid_s1 && pil_fp_s1) begin
@@ -159,8 +170,8 @@ module mdt_pil (
   reg [MDT_CNT_W-1:0] pil_h_s2;
   reg [MDT_CNT_W-1:0] pil_e_s2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pil_valid_pipe <= {(C_LAST_STAGE - C_FIRST_STAGE + 1) {1'b0}};
+  always @(posedge clk or negedge pil_rst_n) begin
+    if (!pil_rst_n) pil_valid_pipe <= {(C_LAST_STAGE - C_FIRST_STAGE + 1) {1'b0}};
     else pil_valid_pipe <= {pil_valid_pipe[C_LAST_STAGE-1:C_FIRST_STAGE], pil_valid_s1};
   end
 
@@ -409,8 +420,8 @@ module mdt_pil (
   reg pil_hsat_s16;
   reg [MDT_SHOTS_W-1:0] pil_dseg_s16;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pil_valid <= 1'b0;
+  always @(posedge clk or negedge pil_rst_n) begin
+    if (!pil_rst_n) pil_valid <= 1'b0;
     else pil_valid <= pil_valid_pipe[C_LAST_STAGE];
   end
 
@@ -440,8 +451,8 @@ module mdt_pil (
   wire pil_job_start = lane_valid && lane_sb[MDT_SB_FIRST];
   wire [JOB_TAG_W-1:0] pil_job_tag = pil_job_start ? pil_job_slot + 1'b1 : pil_job_slot;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pil_job_slot <= {JOB_TAG_W{1'b0}};
+  always @(posedge clk or negedge pil_rst_n) begin
+    if (!pil_rst_n) pil_job_slot <= {JOB_TAG_W{1'b0}};
     else pil_job_slot <= pil_job_tag;
   end
 
@@ -622,8 +633,8 @@ module mdt_pil (
 
   always @(posedge clk) if (pil_xs_take_s11) pil_xs_word_job <= pil_xs_word_s11;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pil_scale <= {MDT_XS_W{1'b0}};
+  always @(posedge clk or negedge pil_rst_n) begin
+    if (!pil_rst_n) pil_scale <= {MDT_XS_W{1'b0}};
     else if (pil_valid_pipe[C_LAST_STAGE] && pil_carry[C_LAST_STAGE][C_SB_LSB+MDT_SB_FIRST])
       pil_scale <= pil_xs_word_job;
   end
@@ -637,7 +648,7 @@ module mdt_pil (
 
   mdt_pil_bg u_bg (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (pil_rst_n),
       .pil_valid     (pil_valid),
       .pil_data      (pil_data),
       .pil_sb        (pil_sb),

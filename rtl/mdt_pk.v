@@ -59,6 +59,17 @@ module mdt_pk (
   output wire [MDT_REC_W-1:0] pk_rec_data;
   output wire pk_rec_last;
 
+  // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire pk_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(pk_rst_n)
+  );
+
   // ==========================================================================
   // Threshold engine
   // ==========================================================================
@@ -91,7 +102,7 @@ module mdt_pk (
 
   mdt_pk_thr u_thr (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (pk_rst_n),
       .pil_info_valid     (pil_info_valid),
       .pil_info           (pil_info),
       .fir_info_valid     (fir_info_valid),
@@ -148,7 +159,7 @@ module mdt_pk (
 
   mdt_pk_cand u_cand (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (pk_rst_n),
       .fiv_valid     (fiv_valid),
       .fiv_data      (fiv_data),
       .fiv_sb        (fiv_sb),
@@ -187,7 +198,7 @@ module mdt_pk (
 
   mdt_pk_rec u_rec (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (pk_rst_n),
       .pk_emit_valid   (pk_emit_valid),
       .pk_emit_echo    (pk_emit_echo),
       .pk_emit_last    (pk_emit_last),
@@ -245,7 +256,7 @@ module mdt_pk (
       .TAG_W     (DIV_TAG_W)
   ) u_div (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (pk_rst_n),
       .div_in_valid (pk_div_in_valid),
       .div_dividend (pk_div_dividend),
       .div_divisor  (pk_div_divisor),

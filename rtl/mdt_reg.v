@@ -119,6 +119,17 @@ module mdt_reg (
   input wire clk;
   input wire rst_n;
 
+  // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire reg_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(reg_rst_n)
+  );
+
   input wire [11:0] paddr;
   input wire psel;
   input wire penable;
@@ -241,8 +252,8 @@ module mdt_reg (
   assign pslverr = reg_access && reg_err;
   assign prdata  = reg_rdata_s1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_ready <= 1'b0;
       reg_wr_busy_s1 <= 1'b0;
     end else begin
@@ -447,8 +458,8 @@ module mdt_reg (
   wire reg_write_any = pwrite && (pstrb != 4'b0000);
 
   // Setup-phase capture
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_rdata_s1 <= 32'd0;
       reg_write_s1 <= 1'b0;
       reg_err_s1 <= 1'b0;
@@ -556,8 +567,8 @@ module mdt_reg (
   end
 
   // LOAD_TPL write in its setup or wait cycle, so high in its access cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_load_setup_s1 <= 1'b0;
     end else begin
       reg_load_setup_s1 <= reg_capture && pwrite && dec_sel[SEL_CMD] && reg_wmasked[MDT_CMD_LOAD_TPL];
@@ -570,8 +581,8 @@ module mdt_reg (
   wire [SEL_W-1:0] reg_wr = reg_commit ? reg_sel_s1 : {SEL_W{1'b0}};
   wire [31:0] reg_wv = reg_wval_s1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_cfg_mode <= MDT_RST_MODE;
       reg_cfg_size <= RST_SIZE;
       reg_cfg_binw <= MDT_RST_BINW;
@@ -650,8 +661,8 @@ module mdt_reg (
   wire reg_cmd_clr = reg_wr[SEL_CMD] && reg_wv[MDT_CMD_CLR_STAT];
   wire reg_ring_cfg = reg_wr[SEL_RING_BASE] || reg_wr[SEL_RING_SIZE];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_run <= 1'b0;
       reg_stop <= 1'b0;
       reg_clr_stat <= 1'b0;
@@ -669,8 +680,8 @@ module mdt_reg (
   // --------------------------------------------------------------------------
   // Ring
   // --------------------------------------------------------------------------
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_base <= 32'd0;
       reg_size <= MDT_RST_RING_SIZE;
       reg_tail <= {MDT_RING_W{1'b0}};
@@ -702,8 +713,8 @@ module mdt_reg (
   wire [MDT_TPL_AW-1:0] reg_tpl_rd_index = reg_scan_rd ? reg_scan_count[MDT_TPL_AW-1:0] : sch_tpl_rd_addr;
   wire [MDT_TPL_W-1:0] reg_tpl_word;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_tpl_index <= {MDT_TPL_AW{1'b0}};
       reg_tpl_commit_sel <= 1'b0;
       reg_tpl_valid_bit <= 1'b0;
@@ -725,7 +736,7 @@ module mdt_reg (
       .WIDTH(MDT_TPL_W)
   ) u_tpl_ram (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (reg_rst_n),
       .ram_wr_en  (reg_tpl_wr),
       .ram_wr_addr({!reg_tpl_commit_sel, reg_tpl_index}),
       .ram_wr_data(reg_wv[MDT_TPL_W-1:0]),
@@ -740,8 +751,8 @@ module mdt_reg (
   reg reg_tpl_fetch_s1;
   reg [MDT_TPL_W-1:0] reg_tpl_data_s2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_tpl_fetch_s1 <= 1'b0;
       reg_tpl_data_s2  <= {MDT_TPL_W{1'b0}};
     end else begin
@@ -772,8 +783,8 @@ module mdt_reg (
   wire [MDT_TPL_W-1:0] reg_scan_neg = ~reg_tpl_word + 1'b1;
   wire [MDT_TMAX_W-1:0] reg_scan_abs = reg_tpl_word[MDT_TPL_W-1] ? reg_scan_neg : reg_tpl_word;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_scan_busy <= 1'b0;
       reg_scan_count <= {SCAN_CNT_W{1'b0}};
       reg_scan_rd_s1 <= 1'b0;
@@ -819,8 +830,8 @@ module mdt_reg (
 
   wire [MDT_IRQ_W-1:0] reg_irq_clear = reg_wr[SEL_IRQ_STATUS] ? reg_wv[MDT_IRQ_W-1:0] : {MDT_IRQ_W{1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
       reg_irq_status <= {MDT_IRQ_W{1'b0}};
       irq <= 1'b0;
     end else begin
@@ -837,7 +848,7 @@ module mdt_reg (
       .NUM_LANES   (NL)
   ) u_stat (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (reg_rst_n),
       .stat_clear      (reg_cmd_clr),
       .tdc_drop        (tdc_drop),
       .seq_stall       (seq_stall),

@@ -80,6 +80,17 @@ module mdt_sch (
   input wire clk;
   input wire rst_n;
 
+  // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire sch_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(sch_rst_n)
+  );
+
   input wire [MDT_CFG_W-1:0] reg_cfg;
   input wire reg_cfg_lock;
   input wire reg_run;
@@ -143,8 +154,8 @@ module mdt_sch (
   reg sch_run_r;
   reg sch_run_wait_r;
 
-  always @(posedge clk or negedge rst_n) begin : p_run
-    if (!rst_n) begin
+  always @(posedge clk or negedge sch_rst_n) begin : p_run
+    if (!sch_rst_n) begin
       sch_run_r      <= 1'b0;
       sch_run_wait_r <= 1'b0;
     end else if (reg_stop) begin
@@ -228,10 +239,10 @@ module mdt_sch (
       (!sch_sel_auto && (sch_sel_sfwd != sch_tpl_sfwd_r));
   wire sch_sel_need_tpl = sch_sel_coded && reg_tpl_valid && (sch_tpl_stale_r || sch_spectrum_differs);
 
-  always @(posedge clk or negedge rst_n) begin : p_prep
+  always @(posedge clk or negedge sch_rst_n) begin : p_prep
     integer b;
 
-    if (!rst_n) begin
+    if (!sch_rst_n) begin
       sch_next_buf_r    <= 1'b0;
       sch_last_buf_r    <= 1'b1;
       sch_have_snap_r   <= 1'b0;
@@ -395,11 +406,11 @@ module mdt_sch (
     end
   endfunction
 
-  always @(posedge clk or negedge rst_n) begin : p_amount
+  always @(posedge clk or negedge sch_rst_n) begin : p_amount
     integer b;
     integer l;
 
-    if (!rst_n) begin
+    if (!sch_rst_n) begin
       sch_chen_s2 <= {NC{1'b0}};
       for (b = 0; b < 2; b = b + 1) begin
         for (l = 0; l < NL; l = l + 1) begin
@@ -450,8 +461,8 @@ module mdt_sch (
       .mul_p (sch_limit_p)
   );
 
-  always @(posedge clk or negedge rst_n) begin : p_limit
-    if (!rst_n) begin
+  always @(posedge clk or negedge sch_rst_n) begin : p_limit
+    if (!sch_rst_n) begin
       sch_limit_r       <= {LIMIT_W{1'b0}};
       sch_limit_valid_r <= 1'b0;
     end else begin
@@ -506,11 +517,11 @@ module mdt_sch (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : p_queue
+  always @(posedge clk or negedge sch_rst_n) begin : p_queue
     integer b;
     integer l;
 
-    if (!rst_n) begin
+    if (!sch_rst_n) begin
       sch_q_wr_r <= {QPTR_W{1'b0}};
       for (l = 0; l < NL; l = l + 1) sch_q_rd_r[l] <= {QPTR_W{1'b0}};
       for (b = 0; b < QUEUE_DEPTH; b = b + 1) begin
@@ -569,10 +580,10 @@ module mdt_sch (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : p_backlog
+  always @(posedge clk or negedge sch_rst_n) begin : p_backlog
     integer l;
 
-    if (!rst_n) begin
+    if (!sch_rst_n) begin
       for (l = 0; l < NL; l = l + 1) sch_backlog_r[l] <= {BACKLOG_W{1'b0}};
       sch_backlog_max_r <= {BACKLOG_W{1'b0}};
     end else begin
@@ -586,8 +597,8 @@ module mdt_sch (
   // ==========================================================================
   wire sch_pend_free = sch_last_buf_r ? sch_state_free1 : sch_state_free0;
 
-  always @(posedge clk or negedge rst_n) begin : p_admit
-    if (!rst_n) begin
+  always @(posedge clk or negedge sch_rst_n) begin : p_admit
+    if (!sch_rst_n) begin
       sch_admit_r       <= 1'b0;
       sch_admit_ready_r <= 1'b0;
     end else begin
@@ -622,8 +633,8 @@ module mdt_sch (
   wire sch_tpl_read = sch_tpl_active_r && (sch_tpl_count_r < MDT_TPL_LEN);
   wire [MDT_SIZE_W-1:0] sch_tpl_size = sch_slot_r[sch_item_buf[0]][MDT_CFG_SIZE_LSB+:MDT_SIZE_W];
 
-  always @(posedge clk or negedge rst_n) begin : p_tpl
-    if (!rst_n) begin
+  always @(posedge clk or negedge sch_rst_n) begin : p_tpl
+    if (!sch_rst_n) begin
       sch_tpl_active_r      <= 1'b0;
       sch_tpl_count_r       <= {TPL_CNT_W{1'b0}};
       sch_tpl_end_r         <= {TPL_CNT_W{1'b0}};
@@ -690,7 +701,7 @@ module mdt_sch (
           .NUM_CHANNELS(NC)
       ) u_feed (
           .clk            (clk),
-          .rst_n          (rst_n),
+          .rst_n          (sch_rst_n),
           .feed_item_valid(sch_item_valid[lane]),
           .feed_item_tpl  (sch_item_tpl[lane]),
           .feed_item_buf  (feed_buf_sel),
@@ -752,11 +763,11 @@ module mdt_sch (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : p_stats
+  always @(posedge clk or negedge sch_rst_n) begin : p_stats
     integer b;
     integer l;
 
-    if (!rst_n) begin
+    if (!sch_rst_n) begin
       sch_acq_buf_r    <= 1'b0;
       sch_seq_active_r <= 1'b0;
       sch_start_d1_r   <= 1'b0;
@@ -825,11 +836,11 @@ module mdt_sch (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : p_completion
+  always @(posedge clk or negedge sch_rst_n) begin : p_completion
     integer b;
     integer l;
 
-    if (!rst_n) begin
+    if (!sch_rst_n) begin
       sch_out_buf_r <= 1'b0;
       for (l = 0; l < NL; l = l + 1) begin
         sch_rec_buf_r[l]   <= 1'b0;
@@ -907,8 +918,8 @@ module mdt_sch (
     sch_record[MDT_FREC_SAT_LSB+:16] = sch_sat_r[sch_out_buf_r];
   end
 
-  always @(posedge clk or negedge rst_n) begin : p_record_reg
-    if (!rst_n) begin
+  always @(posedge clk or negedge sch_rst_n) begin : p_record_reg
+    if (!sch_rst_n) begin
       sch_wr_valid_r <= 1'b0;
       sch_wr_frame_r <= {MDT_REC_W{1'b0}};
     end else begin
@@ -923,10 +934,10 @@ module mdt_sch (
   // ==========================================================================
   // Buffer state machines
   // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin : p_state
+  always @(posedge clk or negedge sch_rst_n) begin : p_state
     integer b;
 
-    if (!rst_n) begin
+    if (!sch_rst_n) begin
       for (b = 0; b < 2; b = b + 1) sch_state_r[b] <= MDT_BUF_FREE;
     end else begin
       for (b = 0; b < 2; b = b + 1) begin
@@ -964,8 +975,8 @@ module mdt_sch (
 
   assign sch_queue_busy = sch_queue_busy_c;
 
-  always @(posedge clk or negedge rst_n) begin : p_busy
-    if (!rst_n) sch_busy_r <= 1'b0;
+  always @(posedge clk or negedge sch_rst_n) begin : p_busy
+    if (!sch_rst_n) sch_busy_r <= 1'b0;
     else
       sch_busy_r <= !sch_state_free0 || !sch_state_free1 || sch_prepared_r || sch_prep_go ||
           sch_queue_busy || sch_tpl_active_r || sch_wr_valid_r;
@@ -986,8 +997,8 @@ module mdt_sch (
   assign sch_tpl_withdraw = sch_cancel && sch_prep_tpl_r && sch_tpl_own_waits;
   assign sch_tpl_keep = sch_cancel && sch_prep_tpl_r && !sch_tpl_own_waits;
 
-  always @(posedge clk or negedge rst_n) begin : p_cancel
-    if (!rst_n) begin
+  always @(posedge clk or negedge sch_rst_n) begin : p_cancel
+    if (!sch_rst_n) begin
       sch_tpl_unstarted_r <= 2'd0;
       sch_prep_tpl_r      <= 1'b0;
       sch_ghost_r         <= 1'b0;

@@ -42,6 +42,17 @@ module mdt_seq (
   input wire clk;
   input wire rst_n;
 
+  // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire seq_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(seq_rst_n)
+  );
+
   input wire [NC-1:0] tdc_last;
   input wire reg_run;
   input wire [MDT_SEED_W-1:0] reg_seed;
@@ -134,8 +145,8 @@ module mdt_seq (
     seq_lfsr[14:0], seq_lfsr[15] ^ seq_lfsr[13] ^ seq_lfsr[12] ^ seq_lfsr[10]
   };
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge seq_rst_n) begin
+    if (!seq_rst_n) begin
       seq_lfsr <= MDT_RST_SEED;
     end else if (reg_run && !seq_acq) begin
       seq_lfsr <= reg_seed;
@@ -152,8 +163,8 @@ module mdt_seq (
   reg [MDT_SHOTID_W-1:0] seq_shot_id_q;
   reg [MDT_SHOTID_W-1:0] seq_next_id;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge seq_rst_n) begin
+    if (!seq_rst_n) begin
       seq_fire_q      <= 1'b0;
       seq_frame_start <= 1'b0;
       seq_dither_q    <= {MDT_DITHER_W{1'b0}};
@@ -179,8 +190,8 @@ module mdt_seq (
   // --------------------------------------------------------------------------
   // Frame and shot control
   // --------------------------------------------------------------------------
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge seq_rst_n) begin
+    if (!seq_rst_n) begin
       seq_acq        <= 1'b0;
       seq_buf        <= 1'b0;
       seq_last_shot  <= 1'b0;
@@ -214,8 +225,8 @@ module mdt_seq (
   // --------------------------------------------------------------------------
   // Period, last-of-shot wait and timeout
   // --------------------------------------------------------------------------
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge seq_rst_n) begin
+    if (!seq_rst_n) begin
       seq_gap          <= GAP_MAX;
       seq_wait         <= {NC{1'b0}};
       seq_timer        <= TIMER_STOP;
@@ -245,8 +256,8 @@ module mdt_seq (
   // --------------------------------------------------------------------------
   // Owed last-of-shot after a timeout
   // --------------------------------------------------------------------------
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge seq_rst_n) begin
+    if (!seq_rst_n) begin
       seq_owed <= {NC{1'b0}};
       seq_paid <= {NC{1'b0}};
     end else begin
@@ -262,8 +273,8 @@ module mdt_seq (
   // --------------------------------------------------------------------------
   // Admission hold
   // --------------------------------------------------------------------------
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge seq_rst_n) begin
+    if (!seq_rst_n) begin
       seq_held         <= 1'b0;
       seq_stall        <= 1'b0;
       seq_stall_count  <= {MDT_STALL_W{1'b0}};

@@ -40,6 +40,17 @@ module mdt_tdc (
   input wire clk;
   input wire rst_n;
 
+  // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire tdc_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(tdc_rst_n)
+  );
+
   input wire [NC-1:0] tdc_valid;
   input wire [NC*MDT_TS_W-1:0] tdc_time;
   input wire [NC-1:0] tdc_last;
@@ -87,8 +98,8 @@ module mdt_tdc (
   reg  [MDT_BINW_W-1:0] tdc_set_binw                                                   [0:1];
   reg  [MDT_SIZE_W-1:0] tdc_set_size                                                   [0:1];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tdc_rst_n) begin
+    if (!tdc_rst_n) begin
       tdc_shot_first  <= 1'b0;
       tdc_shot_tag    <= 1'b0;
       tdc_set_gate[0] <= {MDT_GATE_W{1'b0}};
@@ -127,8 +138,8 @@ module mdt_tdc (
   wire [       REM_W-1:0] tdc_gate_width = {{(REM_W - 1) {1'b0}}, 1'b1} << tdc_width_log2;
   wire [       REM_W-1:0] tdc_lat_lsbs = tdc_snap_lat * CYCLE_LSBS;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tdc_rst_n) begin
+    if (!tdc_rst_n) begin
       tdc_fire_s1 <= 1'b0;
     end else begin
       tdc_fire_s1 <= tdc_fire;
@@ -142,8 +153,8 @@ module mdt_tdc (
 
   wire tdc_gate_last = tdc_gate_run & (tdc_remain <= CYCLE_LSBS);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tdc_rst_n) begin
+    if (!tdc_rst_n) begin
       tdc_remain   <= {REM_W{1'b0}};
       tdc_gate_run <= 1'b0;
     end else if (tdc_fire) begin
@@ -181,7 +192,7 @@ module mdt_tdc (
     for (chan = 0; chan < NC; chan = chan + 1) begin : g_chan
       mdt_tdc_chan u_chan (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(tdc_rst_n),
           .tdc_ch_valid(tdc_valid[chan]),
           .tdc_ch_time(tdc_time[chan*MDT_TS_W+:MDT_TS_W]),
           .tdc_ch_last(tdc_last[chan]),
@@ -217,7 +228,7 @@ module mdt_tdc (
           .DEPTH(MDT_TDC_FIFO_DEPTH)
       ) u_fifo (
           .clk       (clk),
-          .rst_n     (rst_n),
+          .rst_n     (tdc_rst_n),
           .fifo_push (tdc_push_s3[chan]),
           .fifo_wdata(tdc_evt_s3[chan*MDT_EVT_W+:MDT_EVT_W]),
           .fifo_pop  (hst_tdc_pop[chan]),
@@ -244,8 +255,8 @@ module mdt_tdc (
   wire [NC-1:0] tdc_last_open = tdc_last_wait & tdc_live & ~tdc_closing;
   wire          tdc_close_s0 = tdc_last_pending & ~|tdc_last_open;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tdc_rst_n) begin
+    if (!tdc_rst_n) begin
       tdc_last_pending <= 1'b0;
       tdc_last_wait    <= {NC{1'b0}};
     end else if (tdc_fire && seq_last_shot) begin
@@ -259,8 +270,8 @@ module mdt_tdc (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tdc_rst_n) begin
+    if (!tdc_rst_n) begin
       tdc_close_s1 <= 1'b0;
       tdc_close_s2 <= 1'b0;
       tdc_close_s3 <= 1'b0;
@@ -317,8 +328,8 @@ module mdt_tdc (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tdc_rst_n) begin
+    if (!tdc_rst_n) begin
       tdc_close_s4     <= 1'b0;
       tdc_close_s5     <= 1'b0;
       tdc_frame_closed <= 1'b0;

@@ -2,6 +2,7 @@
 # mdt_top.f : shipped build of mdt_top, dependency order
 # ============================================================================
 rtl/common/mdt_rst_sync.v
+rtl/common/mdt_rst_stage.v
 rtl/common/mdt_ram_sp.v
 rtl/common/mdt_ram_sp_macro.v
 rtl/common/mdt_ram_2p.v

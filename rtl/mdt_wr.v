@@ -89,6 +89,17 @@ module mdt_wr (
   input wire clk;
   input wire rst_n;
 
+  // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire wr_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(wr_rst_n)
+  );
+
   input wire [NL-1:0] pk_rec_valid;
   input wire [NL*MDT_REC_W-1:0] pk_rec_data;
   input wire sch_wr_frame_valid;
@@ -148,7 +159,7 @@ module mdt_wr (
           .DEPTH(LANE_DEPTH)
       ) u_lane_fifo (
           .clk       (clk),
-          .rst_n     (rst_n),
+          .rst_n     (wr_rst_n),
           .fifo_push (wr_lane_push[lane]),
           .fifo_wdata(pk_rec_data[lane*MDT_REC_W+:MDT_REC_W]),
           .fifo_pop  (wr_lane_pop[lane]),
@@ -216,8 +227,8 @@ module mdt_wr (
   end
   assign wr_fence_clear = (wr_fence == {(NL * LANE_CNT_W) {1'b0}});
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_hold_valid <= 1'b0;
       wr_fence <= {(NL * LANE_CNT_W) {1'b0}};
       wr_in_count <= {COUNT_W{1'b0}};
@@ -311,8 +322,8 @@ module mdt_wr (
 
   assign wr_hold_pop = wr_merge_valid && wr_merge_frame;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_fifo_wptr <= {PTR_W{1'b0}};
       wr_rr_last <= {LANE_IDX_W{1'b0}};
       wr_meta_frame <= {FIFO_DEPTH{1'b0}};
@@ -331,7 +342,7 @@ module mdt_wr (
       .WIDTH(MDT_REC_W)
   ) u_rec_ram (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (wr_rst_n),
       .ram_wr_en  (wr_merge_valid),
       .ram_wr_addr(wr_fifo_wptr[FIFO_AW-1:0]),
       .ram_wr_data(wr_merge_data),
@@ -380,8 +391,8 @@ module mdt_wr (
   wire wr_desc_frame = wr_append_close && wr_is_frame;
   wire wr_desc_fix = wr_desc_frame && wr_hd_drop;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_hd_ptr <= {PTR_W{1'b0}};
       wr_open <= 1'b0;
       wr_open_ptr <= {PTR_W{1'b0}};
@@ -440,7 +451,7 @@ module mdt_wr (
       .DEPTH(MAX_OUT)
   ) u_aw_queue (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (wr_rst_n),
       .fifo_push (wr_close),
       .fifo_wdata({wr_desc_addr, wr_desc_count}),
       .fifo_pop  (wr_awq_pop),
@@ -455,7 +466,7 @@ module mdt_wr (
       .DEPTH(MAX_OUT)
   ) u_w_queue (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (wr_rst_n),
       .fifo_push (wr_close),
       .fifo_wdata({wr_desc_ptr, wr_desc_count, wr_desc_fix}),
       .fifo_pop  (wr_wq_pop),
@@ -470,7 +481,7 @@ module mdt_wr (
       .DEPTH(MAX_OUT)
   ) u_b_queue (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (wr_rst_n),
       .fifo_push (wr_close),
       .fifo_wdata({wr_desc_count, wr_desc_frame}),
       .fifo_pop  (wr_bq_pop),
@@ -492,8 +503,8 @@ module mdt_wr (
   wire wr_aw_fire = wr_aw_valid && m_axi_awready;
   assign wr_awq_pop = !wr_awq_empty && (!wr_aw_valid || m_axi_awready);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_aw_valid <= 1'b0;
       wr_aw_addr  <= 32'd0;
       wr_aw_count <= {BURST_W{1'b0}};
@@ -541,8 +552,8 @@ module mdt_wr (
   assign wr_ram_rd_en = wr_w_active
       && ({1'b0, wr_beat_count} + {1'b0, wr_rd_valid_s1} < BEAT_DEPTH);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_aw_credit <= {OUT_W{1'b0}};
     end else begin
       wr_aw_credit <= wr_aw_credit + wr_aw_fire - wr_wq_pop;
@@ -551,8 +562,8 @@ module mdt_wr (
 
   // The read pointer also frees dropped records: with no burst waiting for
   // data it catches up with the oldest record not yet given to a burst.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_w_active <= 1'b0;
       wr_w_left <= {BURST_W{1'b0}};
       wr_w_fix <= 1'b0;
@@ -591,7 +602,7 @@ module mdt_wr (
       .DEPTH(BEAT_DEPTH)
   ) u_beat_fifo (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (wr_rst_n),
       .fifo_push (wr_rd_valid_s1),
       .fifo_wdata({wr_rd_last_s1, wr_rd_rec}),
       .fifo_pop  (wr_beat_pop),
@@ -602,8 +613,8 @@ module mdt_wr (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_beat_sel <= 1'b0;
     end else if (wr_w_fire) begin
       wr_beat_sel <= !wr_beat_sel;
@@ -627,8 +638,8 @@ module mdt_wr (
   wire [BURST_W-1:0] wr_b_count = wr_bq_head[1+:BURST_W];
   wire [MDT_RING_W-1:0] wr_head_sum = wr_ring_head + {{(MDT_RING_W - BURST_W) {1'b0}}, wr_b_count};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_b_ready <= 1'b0;
       wr_ring_head <= {MDT_RING_W{1'b0}};
       wr_frame_done <= 1'b0;
@@ -661,8 +672,8 @@ module mdt_wr (
   wire [DROP_W:0] wr_drop_total = {1'b0, wr_drop_pend}
       + {{(DROP_W + 1 - COUNT_W) {1'b0}}, wr_drop_now};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       wr_drop_pend <= {DROP_W{1'b0}};
       wr_rec_drop  <= 1'b0;
     end else begin

@@ -50,6 +50,17 @@ module mdt_xsp (
   output wire [PLAN_W-1:0] xsp_plan;
 
   // --------------------------------------------------------------------------
+  // Local reset stage
+  // --------------------------------------------------------------------------
+  wire xsp_rst_n;
+
+  mdt_rst_stage u_rst_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_stage_n(xsp_rst_n)
+  );
+
+  // --------------------------------------------------------------------------
   // Settings and bin position
   // --------------------------------------------------------------------------
   wire xsp_in_first = ffw_sb[MDT_SB_FIRST];
@@ -64,8 +75,8 @@ module mdt_xsp (
   reg [MDT_BIN_W-1:0] xsp_bin_q;
   wire [MDT_BIN_W-1:0] xsp_bin_cur = xsp_in_first ? {MDT_BIN_W{1'b0}} : xsp_bin_q + 1'b1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge xsp_rst_n) begin
+    if (!xsp_rst_n) begin
       xsp_cfg_coded <= 1'b0;
       xsp_bin_q     <= {MDT_BIN_W{1'b1}};
     end else if (ffw_valid) begin
@@ -94,8 +105,8 @@ module mdt_xsp (
     if (xsp_is_tpl & ~xsp_bin_cur[0]) xsp_tpl_low_q <= xsp_conj_bin;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) xsp_tpl_sat_q <= 1'b0;
+  always @(posedge clk or negedge xsp_rst_n) begin
+    if (!xsp_rst_n) xsp_tpl_sat_q <= 1'b0;
     else if (xsp_is_tpl) xsp_tpl_sat_q <= (xsp_in_first ? 1'b0 : xsp_tpl_sat_q) | xsp_tpl_sat_bin;
   end
 
@@ -108,7 +119,7 @@ module mdt_xsp (
       .WIDTH(4 * DW)
   ) u_tpl_ram (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (xsp_rst_n),
       .ram_en   (xsp_tpl_wr | xsp_tpl_rd),
       .ram_we   (xsp_tpl_wr),
       .ram_addr (xsp_bin_cur[WORD_AW:1]),
@@ -135,8 +146,8 @@ module mdt_xsp (
   reg xsp_half_s1, xsp_half_s2, xsp_rd_back;
   reg [4*DW-1:0] xsp_rd_word_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge xsp_rst_n) begin
+    if (!xsp_rst_n) begin
       xsp_valid_s <= 7'd0;
       xsp_rd_back <= 1'b0;
     end else begin
@@ -233,8 +244,8 @@ module mdt_xsp (
   wire [SHIFT_W-1:0] xsp_late_shift = (xsp_plan_shift > SHIFT_MAX) ? SHIFT_MAX : xsp_plan_shift;
   wire [SHIFT_W-1:0] xsp_shift_s4 = xsp_sb_s4[MDT_SB_FIRST] ? xsp_late_shift : xsp_cfg_shift;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge xsp_rst_n) begin
+    if (!xsp_rst_n) begin
       xsp_cfg_shift <= {SHIFT_W{1'b0}};
       xsp_cfg_plan  <= {PLAN_W{1'b0}};
     end else begin

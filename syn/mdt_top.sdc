@@ -67,11 +67,11 @@ if {[info exists ::env(MDT_UNIT)] && $::env(MDT_UNIT) ne ""} {
   set unit $::env(MDT_UNIT)
 }
 # The rst_n port of every unit is wired to the output flip-flop of the reset
-# synchronizer in mdt_top (u_rst_sync), so it belongs to this class too: its
-# recovery and removal checks at the unit's flip-flops start at a flop output,
-# not at a block port. The buffers that spread the synchronized reset from
-# that flip-flop to the unit ports are within the 1.00 ns wire allowance
-# above; `make sta` on the whole top times the full reset path from u_rst_sync.
+# synchronizer in mdt_top (u_rst_sync), so it belongs to this class too. It
+# reaches only the local reset stage of the unit (u_rst_stage), whose output
+# drives the unit's own flops, so the recovery and removal checks of the unit
+# tree start at that flop with a whole cycle for the buffers. `make sta` on
+# the whole top times both parts of the reset path.
 if {$unit ne "mdt_top" && [llength [get_ports -quiet rst_n]] > 0} {
   lappend flop_inputs($unit) rst_n
 }
