@@ -366,7 +366,8 @@ Field       Bits      Description
 type        3:0       1 echo, 2 no-echo
 channel     7:4       channel
 index       9:8       echo index in range order (0 for no-echo)
-flags       19:12     bit 0 EDGE, 1 HSAT, 2 CLAMP, 3 ASAT, 4 NOTPL, 5 NOBG
+flags       19:12     bit 0 EDGE, 1 HSAT, 2 CLAMP, 3 ASAT, 4 NOTPL, 5 NOBG,
+                      6 COVF
 gain        27:20     gain exponent g of section 9.1, signed; 0 in a no-echo
                       record
 frame       47:32     frame number
@@ -391,6 +392,9 @@ ASAT   an arithmetic stage saturated on the channel's data
 NOTPL  a CODED frame without a valid template
 NOBG   no background segment was free of dead bins, so no threshold exists
        and no echo is reported
+COVF   a CODED channel nominated more lags for exact refinement than its
+       candidate table holds, so the lags with the smallest streaming values
+       were decided without it (section 9.2)
 ====== =====================================================================
 
 ASAT is 0 in a NOTPL record, because the transforms of such a frame run on
@@ -567,6 +571,15 @@ sidelobes of a coded template. CODED mode reports
 no maximum above lag N - L (L the template length), and no maximum is
 reported whose filter window touches a dead bin. The range is refined by
 parabolic interpolation to 1/256 bin.
+
+In CODED mode these rules are applied to the exact correlation of the
+template with the corrected histogram, which the lane computes in the time
+domain at the lags that the transforms nominate. The corrected values keep
+F = 4 more fraction bits than the 16-bit samples of the transforms, so a
+FIRST_PHOTON correlation resolves differences below 1/16 count. Ties
+between exact values therefore follow the rules above, as they do in PULSE
+mode. A channel nominates at most 8 lags, and a channel with more sets
+COVF in its records.
 
 The bit-exact definition of every step is given in the Lane Front, Transforms
 and Peak Detection datasheets.
