@@ -97,8 +97,8 @@ module mdt_apb_chk (
   else $error("TEST FAILED: PRDATA unknown in a read access phase");
 
   // From the second edge in reset, as in the other reset checks. The block
-  // leaves reset on the second edge after rst_n rises and PREADY is a flop
-  // behind the synchronized reset, so PREADY is high from the fourth.
+  // leaves reset on the third edge after rst_n rises and PREADY is a flop
+  // behind the unit's reset stage, so PREADY is high from the fifth.
   // The previous edge is kept in a flag with a declared start, because the
   // register behind $past starts from a random value, which enabled the
   // check on the very first edge.
@@ -117,6 +117,8 @@ module mdt_apb_chk (
       rst_n, 2
   ) && $past(
       rst_n, 3
+  ) && $past(
+      rst_n, 4
   )) |-> pready)
   else $error("TEST FAILED: PREADY low after the block left reset");
 

@@ -8,10 +8,10 @@
 // Control outputs around reset
 // ============================================================================
 // rel_edges counts rising edges since rst_n rose, and is negative in reset.
-// The block leaves reset on the second edge, so the outputs sampled on the
-// third edge are those of its first cycle out of reset. PREADY comes from a
-// flop that the synchronized reset clears (Control datasheet, APB4 timing),
-// so it is low in that cycle and high from the fourth edge.
+// The block leaves reset on the third edge, so the outputs sampled on the
+// fourth edge are those of its first cycle out of reset. PREADY comes from a
+// flop that the unit reset clears (Control datasheet, APB4 timing), so it is
+// low in that cycle and high from the fifth edge.
 int rel_edges = 0;
 int releases = 0;
 int bursts_at_reset = 0;
@@ -34,14 +34,14 @@ always @(posedge clk) begin
               ));
     rel_edges <= (rel_edges >= 0) ? -1 : rel_edges - 1;
   end else begin
-    if (rel_edges == 2 || rel_edges == 3) begin
-      if (rel_edges == 2) releases++;
+    if (rel_edges == 3 || rel_edges == 4) begin
+      if (rel_edges == 3) releases++;
       $display(
           "RESET-OUTPUTS release %0d edge %0d: laser_fire %b dither %02h shot_id %04h awvalid %b wvalid %b bready %b pready %b pslverr %b irq %b",
           releases, rel_edges + 1, laser_fire, laser_dither, laser_shot_id, awvalid, wvalid,
           bready, pready, pslverr, irq);
       if (laser_fire !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0 || irq !== 1'b0 ||
-          (pslverr !== 1'b0 && !(psel && penable)) || (rel_edges == 3 && pready !== 1'b1))
+          (pslverr !== 1'b0 && !(psel && penable)) || (rel_edges == 4 && pready !== 1'b1))
         dv_fail($sformatf("control outputs wrong on edge %0d after rst_n rose", rel_edges + 1));
       if (dv_contains(test_name, "reset_") && (laser_dither !== 8'h00 || laser_shot_id !== 16'h0))
         dv_fail("laser_dither or laser_shot_id not 0 after reset");
