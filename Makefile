@@ -12,7 +12,7 @@ SEED       ?= 1
 VL_EXTRA_FLAGS ?=
 
 RTL_INC    := rtl/include
-COMMON_RTL := rtl/common/mdt_rst_sync.v rtl/common/mdt_ram_sp.v \
+COMMON_RTL := rtl/common/mdt_rst_sync.v rtl/common/mdt_rst_stage.v rtl/common/mdt_ram_sp.v \
               rtl/common/mdt_ram_2p.v rtl/common/mdt_ram_sp_macro.v \
               rtl/common/mdt_ram_2p_macro.v \
               rtl/common/mdt_fifo.v rtl/common/mdt_mul2.v \

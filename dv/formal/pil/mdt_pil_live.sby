@@ -16,13 +16,14 @@ cover: depth 20
 smtbmc yices
 
 [script]
-read_slang -I. --top mdt_pil_fv mdt_mul2.v mdt_pil_tab.v mdt_pil_bg.v mdt_pil.v mdt_pil_fv.sv
+read_slang -I. --top mdt_pil_fv mdt_rst_stage.v mdt_mul2.v mdt_pil_tab.v mdt_pil_bg.v mdt_pil.v mdt_pil_fv.sv
 prep -top mdt_pil_fv
 memory_map
 opt -fast
 
 [files]
 ../../../rtl/include/mdt_defs.vh
+../../../rtl/common/mdt_rst_stage.v
 ../../../rtl/common/mdt_mul2.v
 ../../../rtl/mdt_pil_tab.v
 ../../../rtl/mdt_pil_bg.v
