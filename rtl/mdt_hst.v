@@ -229,6 +229,7 @@ module mdt_hst (
   // Drain status per tag
   // ==========================================================================
   reg [1:0] pending;
+  reg [1:0] hst_drained_r;
 
   always @* begin
     pending = 2'b00;
@@ -240,6 +241,15 @@ module mdt_hst (
     end
   end
 
-  assign hst_drained = ~pending;
+  // Registered so that no path runs from the event ports to the scheduler.
+  // A tag stops taking events three cycles before the scheduler sees its
+  // frame closed, so pending only falls from then on and one cycle of delay
+  // never shows a tag drained while an event of it is left.
+  always @(posedge clk or negedge hst_rst_n) begin
+    if (!hst_rst_n) hst_drained_r <= 2'b11;
+    else hst_drained_r <= ~pending;
+  end
+
+  assign hst_drained = hst_drained_r;
 
 endmodule

@@ -105,9 +105,13 @@ merge compare. It is conservative (section 7).
 3.4 Drain Status
 ----------------
 
-``hst_drained[b]`` is low while any FIFO head carries tag b, or any engine
-holds an event of tag b in s1, in its table or in its write stage. It is
-combinational from those registers and the FIFO heads.
+``hst_drained[b]`` is low in the cycle after any FIFO head carries tag b, or
+any engine holds an event of tag b in s1, in its table or in its write
+stage. It is a register, so no path runs from the event ports of the unit
+to the scheduler. The delay of one cycle is safe because the last event of
+a frame enters its FIFO three cycles before ``tdc_frame_closed`` rises, so
+in the drain state of a buffer the pending condition can only fall. The
+register resets to drained for both tags.
 
 4 Readout
 =========
