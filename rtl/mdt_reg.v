@@ -270,6 +270,16 @@ module mdt_reg (
   wire [ 3:0] reg_word = paddr[5:2];
   wire [ 2:0] reg_stat_idx = paddr[4:2];
 
+  // RUN taken during the sweep, until the scheduler runs. It covers the edge
+  // on which the sweep has ended and the scheduler has not yet started.
+  reg reg_run_held;
+
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) reg_run_held <= 1'b0;
+    else if (reg_stop || sch_running) reg_run_held <= 1'b0;
+    else if (reg_run && hst_sweep_busy) reg_run_held <= 1'b1;
+  end
+
   wire [31:0] reg_status_word;
   assign reg_status_word = {
     17'd0,
@@ -282,7 +292,7 @@ module mdt_reg (
     reg_tpl_valid_bit,
     hst_sweep_busy,
     // RUNNING as the scheduler holds it after the next edge, seen right after RUN or STOP
-    (sch_running && !reg_stop) || (reg_run && !hst_sweep_busy)
+    (sch_running && !reg_stop) || ((reg_run || reg_run_held) && !hst_sweep_busy && !reg_stop)
   };
 
   reg [31:0] dec_rdata;
