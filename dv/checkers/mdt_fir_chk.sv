@@ -118,7 +118,7 @@ endmodule
 
 bind mdt_fir mdt_fir_chk u_mdt_fir_chk (
     .clk           (clk),
-    .rst_n         (fir_rst_n),
+    .rst_n         (rst_n && fir_rst_n),
     .pil_valid     (pil_valid),
     .pil_sb        (pil_sb),
     .pil_scale     (pil_scale),

@@ -462,7 +462,7 @@ bind mdt_hst mdt_hst_chk #(
     .MAX_BINS    (MAX_BINS)
 ) u_hst_chk (
     .clk              (clk),
-    .rst_n            (hst_rst_n),
+    .rst_n            (rst_n && hst_rst_n),
     .tdc_hst_valid    (tdc_hst_valid),
     .tdc_hst_data     (tdc_hst_data),
     .hst_tdc_pop      (hst_tdc_pop),

@@ -211,7 +211,7 @@ endmodule
 
 bind mdt_pil mdt_pil_chk u_mdt_pil_chk (
     .clk           (clk),
-    .rst_n         (pil_rst_n),
+    .rst_n         (rst_n && pil_rst_n),
     .lane_valid    (lane_valid),
     .lane_sb       (lane_sb),
     .pil_valid     (pil_valid),

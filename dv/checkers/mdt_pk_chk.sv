@@ -168,7 +168,7 @@ endmodule
 
 bind mdt_pk mdt_pk_chk u_mdt_pk_chk (
     .clk              (clk),
-    .rst_n            (pk_rst_n),
+    .rst_n            (rst_n && pk_rst_n),
     .fiv_valid        (fiv_valid),
     .fiv_sb           (fiv_sb),
     .pk_rec_valid     (pk_rec_valid),

@@ -291,7 +291,7 @@ bind mdt_reg mdt_reg_chk #(
     .NUM_LANES   (NUM_LANES)
 ) u_mdt_reg_chk (
     .clk             (clk),
-    .rst_n           (reg_rst_n),
+    .rst_n           (rst_n && reg_rst_n),
     .paddr           (paddr),
     .psel            (psel),
     .penable         (penable),

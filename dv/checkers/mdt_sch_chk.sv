@@ -393,7 +393,7 @@ bind mdt_sch mdt_sch_chk #(
     .JINFO_W     (MDT_JINFO_W)
 ) u_mdt_sch_chk (
     .clk            (clk),
-    .rst_n          (sch_rst_n),
+    .rst_n          (rst_n && sch_rst_n),
     .buf_state      (sch_buf_state),
     .snap           (sch_snap),
     .seq_frame_start(seq_frame_start),

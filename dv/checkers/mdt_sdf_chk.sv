@@ -141,7 +141,7 @@ bind mdt_sdf_tw mdt_sdf_tw_chk u_chk (
 
 bind mdt_xsp mdt_xsp_chk u_chk (
     .clk   (clk),
-    .rst_n (xsp_rst_n),
+    .rst_n (rst_n && xsp_rst_n),
     .tpl_wr(xsp_tpl_wr),
     .tpl_rd(xsp_tpl_rd)
 );

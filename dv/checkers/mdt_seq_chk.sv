@@ -164,7 +164,7 @@ bind mdt_seq mdt_seq_chk #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_mdt_seq_chk (
     .clk             (clk),
-    .rst_n           (seq_rst_n),
+    .rst_n           (rst_n && seq_rst_n),
     .tdc_last        (tdc_last),
     .sch_acq_snap    (sch_acq_snap),
     .laser_fire      (laser_fire),

@@ -174,7 +174,7 @@ bind mdt_tdc mdt_tdc_chk #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_mdt_tdc_chk (
     .clk             (clk),
-    .rst_n           (tdc_rst_n),
+    .rst_n           (rst_n && tdc_rst_n),
     .seq_frame_start (seq_frame_start),
     .seq_fire        (seq_fire),
     .seq_owed        (seq_owed),

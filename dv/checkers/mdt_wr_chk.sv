@@ -224,7 +224,7 @@ bind mdt_wr mdt_wr_chk #(
     .AXI_ID_W(AXI_ID_W)
 ) u_mdt_wr_chk (
     .clk               (clk),
-    .rst_n             (wr_rst_n),
+    .rst_n             (rst_n && wr_rst_n),
     .m_axi_awvalid     (m_axi_awvalid),
     .m_axi_awready     (m_axi_awready),
     .m_axi_awid        (m_axi_awid),

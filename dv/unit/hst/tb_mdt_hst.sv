@@ -62,7 +62,10 @@ module tb_mdt_hst #(
   // Clock, reset, watchdog
   // ==========================================================================
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
+  // An edge on the asynchronous reset before the first clock edge, so the
+  // unit's reset stage leaves its random start value at once
+  initial #1 rst_n = 1'b0;
   longint cycle = 0;
   longint watchdog_limit = 2_000_000;
 
@@ -400,8 +403,10 @@ module tb_mdt_hst #(
       #1;
       busy_cycles++;
     end
-    if (busy_cycles != SWEEP_CYCLES)
-      fail($sformatf("sweep busy for %0d cycles, expected %0d", busy_cycles, SWEEP_CYCLES));
+    // The unit's reset stage releases one edge after rst_n, so the sweep of
+    // SWEEP_CYCLES starts one cycle later than the bench's release
+    if (busy_cycles != SWEEP_CYCLES + 1)
+      fail($sformatf("sweep busy for %0d cycles, expected %0d", busy_cycles, SWEEP_CYCLES + 1));
     $display("sweep busy %0d cycles after reset release", busy_cycles);
   endtask
 

@@ -17,7 +17,10 @@ module tb_mdt_pil;
   // Clock, reset and DUT
   // --------------------------------------------------------------------------
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // An edge on the asynchronous reset before the first clock edge, so the
+  // unit's reset stage leaves its random start value at once
+  initial #1 rst_n = 1'b0;
   always #6.25 clk = ~clk;
 
   logic                    lane_valid = 1'b0;

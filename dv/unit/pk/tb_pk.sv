@@ -17,7 +17,10 @@ module tb_pk;
   // Clock, reset, watchdog
   // ==========================================================================
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
+  // An edge on the asynchronous reset before the first clock edge, so the
+  // unit's reset stage leaves its random start value at once
+  initial #1 rst_n = 1'b0;
   longint cycle = 0;
   longint watchdog_limit = 3_000_000;
   string  test_name;

@@ -20,7 +20,10 @@ module tb_sch;
   // Clock, reset, watchdog
   // ==========================================================================
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // An edge on the asynchronous reset before the first clock edge, so the
+  // unit's reset stage leaves its random start value at once
+  initial #1 rst_n = 1'b0;
   longint unsigned cycle = 0;
   longint unsigned watchdog_limit = 3_000_000;
   string test_name;

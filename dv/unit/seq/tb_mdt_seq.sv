@@ -24,7 +24,10 @@ module tb_mdt_seq;
   // Clock, reset and DUT
   // --------------------------------------------------------------------------
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // An edge on the asynchronous reset before the first clock edge, so the
+  // unit's reset stage leaves its random start value at once
+  initial #1 rst_n = 1'b0;
   always #6.25 clk = ~clk;
 
   logic [NC-1:0] tdc_last;
