@@ -173,7 +173,6 @@
 #define MDT_RFLAG_ASAT        (1u << 3)
 #define MDT_RFLAG_NOTPL       (1u << 4)
 #define MDT_RFLAG_NOBG        (1u << 5)
-#define MDT_RFLAG_COVF        (1u << 6)
 
 /* Frame record */
 #define MDT_FREC_FLAGS(w0)    MDT_FIELD(w0, 8, 8)

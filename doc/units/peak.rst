@@ -247,7 +247,6 @@ CLAMP  2    pil_info ``clamp``, and always together with NOBG
 ASAT   3    OR of ``fiv_sb`` asat over the channel's N data samples, 0 with NOTPL
 NOTPL  4    snapshot NOTPL bit
 NOBG   5    pil_info ``nobg``
-COVF   6    CODED candidate table overflow (section 3.10)
 ====== ==== ===================================================================
 
 A channel with NOTPL or NOBG set reports no candidate and gives one no-echo
@@ -269,110 +268,6 @@ snr, range and amplitude c0 (18-bit signed in bits 113:96). A no-echo record
 has type 2, index 0, the flags and the FRAME number, and zero gain, snr,
 range and amplitude. Every other bit is zero. The last record of a channel
 has ``pk_rec_last`` set.
-
-3.10 Exact refinement of CODED channels
----------------------------------------
-
-A CODED channel is decided on exact correlation values. The streaming
-samples c[k] of the transforms only nominate the lags that could matter,
-the exact correlation is then computed at those lags from the lane history,
-and the rules of sections 3.5 and 3.6 are applied again over the nominated
-lags with the exact values. PULSE channels keep sections 3.5 to 3.8 as they
-are, because the filter of ``mdt_fir`` is exact already.
-
-The following table gives the constants of the refinement. They are
-localparams of ``mdt_defs.vh``.
-
-================ ========== ==================================================
-Constant         Value      Meaning
-================ ========== ==================================================
-F                4          extra fraction bits of the history samples
-                            (``MDT_HIST_F``)
-C                8          candidate table capacity (``MDT_PK_CAP``)
-R                8          history samples a word and multiply-accumulate
-                            steps a cycle for each of three lags
-                            (``MDT_HIST_WORD``), so P = 3R = 24 lanes
-B_N              64         size term of the nomination bound in sample LSB,
-                            one value a size (``MDT_PK_NOMB_256`` to
-                            ``MDT_PK_NOMB_2048``)
-XW               40 + F     width of an exact correlation value, signed
-                            (``MDT_XC_W``)
-================ ========== ==================================================
-
-The history of a data job holds h'[i], the corrected value of bin i with
-4 + F fraction bits (the Lane Front datasheet gives its arithmetic), and the
-template history holds t[n], the committed template samples as the template
-job feeds them, before normalization. The exact correlation of lag k is::
-
-    X[k] = sum over n = 0 to L - 1 of t[n] h'[(k + n) mod N]
-
-with L the template length of ``fir_info``. |X[k]| stays below
-2^15 2^(16 + F) 2^8, so XW bits hold it. In a MULTI_EVENT channel h' is
-2^F times the 16-bit sample, so X[k] is 2^F times the exact correlation of
-the transforms' input. The streaming sample approximates X[k] 2^(g - F),
-with g the channel's gain exponent.
-
-**Nomination.** The nomination bound of a channel, in sample LSB, is::
-
-    Bn   = min(B_N + E, 131,071)
-    E    = 0                               in MULTI_EVENT
-    E    = 2^max(0, g + r)                 in FIRST_PHOTON
-    r    = ceil((msb(3 W2) + 1) / 2)       (2^r >= sqrt(3 W2))
-
-B_N is at or above the statistical error bound B of the Transforms
-datasheet, section 7.1, for every plan the hardware runs at that size. E
-covers the difference between the history and the 16-bit samples that the
-transforms take: each FIRST_PHOTON sample is rounded to 1/16 count, and
-six standard deviations of the rounding summed under the template are
-sqrt(3 W2) in template units. A CODED channel without NOTPL and NOBG
-nominates lag k when the lag limit and the dead window of section 3.5 pass
-and::
-
-    c[k] + Bn > T_seg(k)
-    k = 0,     or c[k] + 2 Bn >= c[k-1]
-    k = N - 1, or c[k] + 2 Bn >  c[k+1]
-
-So every lag that is a candidate on exact values is nominated, unless the
-chain error exceeds its statistical bound. Nominated lags can be adjacent.
-
-**Candidate table.** The nominated lags enter a table of C entries in lag
-order. Each entry holds the lag, c[k], T_seg(k) and f_seg(k). When a lag is
-nominated with the table full, the entry with the smallest c[k] among the
-C + 1 (the later lag of equal ones) leaves the table, and the channel's
-COVF flag is set. An entry that left takes no part in the decisions below,
-so with COVF set the channel is decided on the C nominated lags with the
-largest streaming values.
-
-**Refinement.** For every entry the exact values X[k-1], X[k] and X[k+1]
-are computed, with indices modulo N.
-
-**Final selection.** An entry at lag k is a candidate when::
-
-    X[k] 2^(g - F) > T_seg(k)          (exact, no rounding)
-    k = 0,     or X[k] >= X[k-1]
-    k = N - 1, or X[k] >  X[k+1]
-
-Separation, survivors and echoes then follow section 3.6 over the
-candidates of the table, with X[k] in place of c[k].
-
-**Echo values.** For each echo at lag k, with a = X[k-1], c0 = X[k] and
-b = X[k+1]::
-
-    u      = |b - a|
-    v      = 2 c0 - a - b
-    s      = max(0, msb(v) - 26)           (msb(v) is the index of the top one)
-    q      = floor((256 (u >> s) + (v >> s)) / (2 (v >> s)))
-    amp    = sat18(X[k] 2^(g - F))         (floor)
-
-The offset and range follow section 3.7 with this q, and an edge echo
-(k = 0) has offset 0. The amplitude field and the SNR of section 3.8 use
-amp in place of c0. For 18-bit values v stays below 2^20, so s = 0 and the
-rule equals section 3.7, which is why the record stage uses it for PULSE
-channels too.
-
-**Records.** Every record of a channel whose table overflowed carries COVF
-(flag bit 6). The other flags, the gain and the no-echo rule are those of
-section 3.9.
 
 4 Pipeline and timing
 =====================

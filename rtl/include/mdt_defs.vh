@@ -60,24 +60,6 @@ localparam MDT_SHOT_TIMEOUT  = 1024;
 localparam MDT_SWEEP_WORDS   = 1024;
 
 // ----------------------------------------------------------------------------
-// Lane history and exact refinement of CODED channels
-// ----------------------------------------------------------------------------
-localparam MDT_HIST_F        = 4;
-localparam MDT_HIST_W        = MDT_PIL_W + MDT_HIST_F;
-localparam MDT_HIST_WORD     = 8;
-localparam MDT_HIST_WORDS    = 2048;
-localparam MDT_HIST_AW       = 11;
-localparam MDT_HIST_TSLOTS   = 8;
-localparam MDT_HIST_TAW      = 8;
-localparam MDT_XC_W          = 40 + MDT_HIST_F;
-localparam MDT_PK_CAP        = 8;
-localparam MDT_PK_NOMB_W     = 17;
-localparam MDT_PK_NOMB_256   = 64;
-localparam MDT_PK_NOMB_512   = 64;
-localparam MDT_PK_NOMB_1024  = 64;
-localparam MDT_PK_NOMB_2048  = 64;
-
-// ----------------------------------------------------------------------------
 // Size and bin width codes
 // ----------------------------------------------------------------------------
 localparam MDT_SIZE_256      = 2'd0;
@@ -322,7 +304,6 @@ localparam MDT_RFLAG_CLAMP      = 2;
 localparam MDT_RFLAG_ASAT       = 3;
 localparam MDT_RFLAG_NOTPL      = 4;
 localparam MDT_RFLAG_NOBG       = 5;
-localparam MDT_RFLAG_COVF       = 6;
 
 localparam MDT_FREC_FLAGS_LSB   = 8;
 localparam MDT_FREC_COUNT_LSB   = 16;
