@@ -296,16 +296,17 @@ R3-3  Float c[500] = c[501] = 1,600, hardware 1,602 missed       Plateau rule un
       and 1,599: the candidate moves from lag 501   target       a flat top). Without a grid the hardware's
       to 500, and a sidelobe at 497 falls inside                 choice stays with the chain's rounding (K8)
       the separation in hardware only
-R3-4  SLVERR counted one edge after a CLR_STAT: the statistics   CLR_STAT copies every STAT_* counter into   ``top.ports_clr_drop``, ``_steady``, ``_frames``, ``_tmo``,
-      count was lost, and a read followed by a      corrupted    its SNAP_* register on the edge it clears   ``_stall``, ``_sat``, ``_rdrop``, ``top.meet_response``,
-      CLR_STAT ten cycles later lost the drops in                it, the increment in flight included, and   ``reg.stat``, ``a_clear_keeps_increment`` of ``mdt_reg_chk``
-      between                                                    each counter's boundary against the
-                                                                 CLR_STAT access phase is given in port
+R3-4  SLVERR counted one edge after a CLR_STAT: the statistics   CLR_STAT copies every STAT_* counter into   ``top.ports_clr_drop``, ``top.ports_clr_steady``,
+      count was lost, and a read followed by a      corrupted    its SNAP_* register on the edge it clears   ``top.ports_clr_frames``, ``top.ports_clr_tmo``,
+      CLR_STAT ten cycles later lost the drops in                it, the increment in flight included, and   ``top.ports_clr_stall``, ``top.ports_clr_sat``,
+      between                                                    each counter's boundary against the         ``top.ports_clr_rdrop``, ``top.meet_response``,
+                                                                 CLR_STAT access phase is given in port      ``reg.stat``, ``a_clear_keeps_increment`` of ``mdt_reg_chk``
                                                                  edges (Interface Specification, section
                                                                  10.4)
-R3-5  With 16 events queued, or with the buffer     extra frame  A STOP seen on edge A cancels every frame   ``top.ports_stop_empty``, ``_full``, ``_busy``,
-      still being processed, the next preparation                whose first fire strobe is not seen by edge ``top.meet_prepare_first``, ``top.meet_prepare_next``,
-      moves by tens to thousands of cycles, so a                 A + 1 (Interface Specification, section     ``sch.random``, ``make formal-sch``
-      STOP at a fixed offset stops the frame in one              6.3)
-      case and not in the other
+R3-5  With 16 events queued, or with the buffer     extra frame  A STOP seen on edge A cancels every frame   ``top.ports_stop_empty``, ``top.ports_stop_full``,
+      still being processed, the next preparation                whose first fire strobe is not seen by edge ``top.ports_stop_busy``, ``top.ports_stall_cancel``,
+      moves by tens to thousands of cycles, so a                 A + 1, and what a cancelled frame leaves at ``top.ports_tpl_withdrawn``, ``top.ports_tpl_started``,
+      STOP at a fixed offset stops the frame in one              the ports is stated item by item            ``top.ports_lock_discard``, ``top.ports_lfsr``,
+      case and not in the other                                  (Interface Specification, section 6.3)      ``top.meet_prepare_first``, ``top.meet_prepare_next``,
+                                                                                                             ``sch.random``, ``make formal-sch``
 ===== ============================================= ============ =========================================== ==============================================================

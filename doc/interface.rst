@@ -98,41 +98,121 @@ rules, so write data may be offered before its address is accepted.
 3 Reset
 =======
 
-``rst_n`` is asserted asynchronously and released through a two-flop
-synchronizer, so the block leaves reset on the second rising edge of ``clk``
-after ``rst_n`` rises. Reset returns every unit to idle, clears every counter,
-status and interrupt bit, sets every register to its reset value and clears
-the template valid bit. RAM contents are undefined after reset.
+``rst_n`` is asserted asynchronously. Its release passes a two-flop
+synchronizer and then one reset flop in every unit, so the block leaves
+reset on the third rising edge of ``clk`` after ``rst_n`` rises. In this
+section the rising edges after ``rst_n`` rises are numbered 1, 2, 3 and on,
+and a port value is seen on edge n when it is present at edge n. Every
+unit leaves reset on edge 3, so edge 4 is the first edge on which any unit
+changes its state. There is one clock domain, so ``rst_n`` resets the whole
+block.
 
-While the block is in reset no port accepts or starts a transfer: ``pready``
-is low, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``laser_fire`` are low,
-``m_axi_bready`` is low, and TDC inputs are ignored. A burst that was
-outstanding when reset was asserted is abandoned. Its response is ignored
-only if the interconnect is reset with the block or the response arrives
-before the first burst after reset is formed, one cycle ahead of its
-AWVALID. Every burst has ID 0, so a later response is taken as the response
-of the new burst, which advances RING_HEAD early and can raise FRAME_DONE. A
-write burst cut short by reset also leaves the slave waiting for beats that
-the next burst would supply. The interconnect should therefore be reset
-together with the block. After reset the histogram banks are swept to zero
-for 1,024 cycles (STATUS.SWEEP). TDC events are ignored during the sweep,
-APB accesses are served, and a RUN command written during the sweep takes
-effect when the sweep ends. The sweep is MAX_BINS / 2 cycles long, where
-MAX_BINS is the top's parameter (2,048 in the shipped build), so a reduced
-build made for layout or gate-level runs sweeps for fewer cycles. Such a
-build also refuses a CFG_BINS write above MAX_BINS with PSLVERR, and
-CFG_BINS resets to MAX_BINS in it.
+Reset returns every unit to idle, clears every counter, status and
+interrupt bit, sets every register to its reset value and clears the
+template valid bit. RAM contents are undefined after reset. After reset the
+histogram banks are swept to zero in the 1,024 cycles seen on edges 4 to
+1,027 (STATUS.SWEEP). APB accesses are served during the sweep, TDC events
+are ignored, and a RUN written during the sweep takes effect when it ends.
 
-``pready`` comes from a flop behind the synchronized reset, so it is also low
-in the first cycle after the block leaves reset, and a transfer whose access
-phase falls in that cycle gets one wait state. An APB transfer in its access
-phase when reset is asserted waits with ``pready`` low and completes once
-``pready`` is high after reset, as a transfer of that cycle. ``pslverr`` and
-``irq`` are low in reset, and ``laser_dither`` and ``laser_shot_id`` are 0
-from reset to the first fire. A RUN written during the sweep is held, and
-STATUS.RUNNING rises when the sweep ends. ``m_axi_bready`` may be high with
-no burst outstanding, and a response that arrives then is accepted and
-ignored.
+The sweep is MAX_BINS / 2 cycles long, where MAX_BINS is the top's
+parameter (2,048 in the shipped build), so a reduced build made for layout
+or gate-level runs sweeps for fewer cycles and its sweep edges end earlier.
+Such a build also refuses a CFG_BINS write above MAX_BINS with PSLVERR, and
+CFG_BINS resets to MAX_BINS in it. The edges below are those of the shipped
+build.
+
+3.1 Ports after the release
+---------------------------
+
+While the block is in reset no port accepts or starts a transfer, and no
+port accepts a transfer while the logic behind it is in reset. The
+following table gives, for each port, the edges on which it is held and
+the first edge on which it can accept or start a transfer. F is the edge of
+the first fire strobe after reset and R the edge on which the access phase
+of a RUN ends.
+
+=============== ================================ ===============================
+Port            Held                             First transfer
+=============== ================================ ===============================
+APB             ``pready`` low in reset and on   access phase ending on edge 5,
+                edges 1 to 4                     the first without a wait state
+TDC inputs      events ignored in reset and up   an event seen on edge F + 1,
+                to edge F                        so edge 1,029 at the earliest
+laser_fire      low in reset and up to edge      edge F, with F >= 1,028 and
+                1,027                            F >= R + 8
+m_axi_awvalid,  low in reset and up to edge F    the first burst holds a record
+m_axi_wvalid                                     of a frame fired after reset
+m_axi_bready    low in reset and on edges 1 to   high from edge 5
+                4
+irq             low in reset                     high 2 edges after an enabled
+                                                 cause is raised (section 12.1)
+pslverr         low in reset and outside a       with ``pready`` from edge 5
+                completing access phase
+laser_dither,   0 in reset and up to edge F      valid with the fire on edge F
+laser_shot_id                                    (shot ID 0)
+=============== ================================ ===============================
+
+``pready`` comes from a flop behind the unit's own reset, so it is low on
+edge 4, the first cycle after the block leaves reset. An access phase seen
+on edge 4 gets one wait state and completes on edge 5, and so does one
+whose setup phase was seen on an earlier edge. A read whose access phase
+ends on edge 5 returns the values after edge 3, which are the reset values,
+and STATUS.SWEEP reads high in it. A STATUS read ending on edge 1,028 or
+earlier shows SWEEP high and RUNNING low, and one ending on edge 1,029 or
+later shows SWEEP low.
+
+A TDC event is taken only in an open shot (section 5.2), so the first
+event that can be taken is one of the first shot after reset, seen on
+edge F + 1 (section 5.3). An event seen on edge F still belongs to the
+previous shot and is discarded. Events ignored in reset, in the sweep or
+outside a shot are counted nowhere (not in CH_RATE, CH_OOG, the drop counts
+or the early-shot counts).
+
+A RUN is accepted in any access from edge 5 on. Written up to edge 1,027 it
+is held, and STATUS.RUNNING rises when the sweep ends. The first fire
+strobe after reset is therefore seen on edge 1,028 at the earliest, and
+also keeps the R + 8 rule of table 12.2.
+
+``m_axi_bready`` is a flop behind the unit's own reset and is high from
+edge 5 with or without a burst outstanding. A response that arrives with
+no burst outstanding is accepted and ignored.
+
+3.2 Reset in mid-traffic
+------------------------
+
+The following table gives what a reset asserted in mid-traffic leaves at
+each port.
+
+=============== ============================================================
+Port            Outcome
+=============== ============================================================
+APB             A transfer in its access phase when reset is asserted waits
+                with ``pready`` low and completes on edge 5, as a transfer
+                of that cycle. A write takes effect on edge 5, and a read
+                returns the reset value of its register.
+TDC inputs      Every event from the assertion up to the first shot after
+                reset is ignored. The frame that was acquiring is lost
+                without a record, and CH_RATE, CH_OOG and STAT_DROP read 0
+                after reset.
+AXI             ``m_axi_awvalid`` and ``m_axi_wvalid`` fall with ``rst_n``
+                without a clock edge. A burst that was outstanding or
+                partly written is abandoned, and its records are lost. The
+                first burst after reset starts at RING_BASE.
+laser           ``laser_fire`` falls with ``rst_n`` and ``laser_dither`` and
+                ``laser_shot_id`` are 0 from the assertion to the first fire
+                after reset. The run ends, the next fire needs a new RUN and
+                has shot ID 0, and the dither LFSR is loaded by that RUN.
+irq, pslverr    Low from the assertion, because IRQ_STATUS and IRQ_ENABLE
+                are cleared.
+=============== ============================================================
+
+The response of an abandoned burst is ignored only if the interconnect is
+reset with the block or the response arrives before the first burst after
+reset is formed, one cycle ahead of its AWVALID. Every burst has ID 0, so a
+later response is taken as the response of the new burst, which advances
+RING_HEAD early and can raise FRAME_DONE. A write burst cut short by reset
+also leaves the slave waiting for beats that the next burst would supply.
+The interconnect should therefore be reset together with the block.
 
 4 TDC and Laser Contract
 ========================
@@ -366,8 +446,7 @@ Field       Bits      Description
 type        3:0       1 echo, 2 no-echo
 channel     7:4       channel
 index       9:8       echo index in range order (0 for no-echo)
-flags       19:12     bit 0 EDGE, 1 HSAT, 2 CLAMP, 3 ASAT, 4 NOTPL, 5 NOBG,
-                      6 COVF
+flags       19:12     bit 0 EDGE, 1 HSAT, 2 CLAMP, 3 ASAT, 4 NOTPL, 5 NOBG
 gain        27:20     gain exponent g of section 9.1, signed; 0 in a no-echo
                       record
 frame       47:32     frame number
@@ -392,9 +471,6 @@ ASAT   an arithmetic stage saturated on the channel's data
 NOTPL  a CODED frame without a valid template
 NOBG   no background segment was free of dead bins, so no threshold exists
        and no echo is reported
-COVF   a CODED channel nominated more lags for exact refinement than its
-       candidate table holds, so the lags with the smallest streaming values
-       were decided without it (section 9.2)
 ====== =====================================================================
 
 ASAT is 0 in a NOTPL record, because the transforms of such a frame run on
@@ -571,15 +647,6 @@ sidelobes of a coded template. CODED mode reports
 no maximum above lag N - L (L the template length), and no maximum is
 reported whose filter window touches a dead bin. The range is refined by
 parabolic interpolation to 1/256 bin.
-
-In CODED mode these rules are applied to the exact correlation of the
-template with the corrected histogram, which the lane computes in the time
-domain at the lags that the transforms nominate. The corrected values keep
-F = 4 more fraction bits than the 16-bit samples of the transforms, so a
-FIRST_PHOTON correlation resolves differences below 1/16 count. Ties
-between exact values therefore follow the rules above, as they do in PULSE
-mode. A channel nominates at most 8 lags, and a channel with more sets
-COVF in its records.
 
 The bit-exact definition of every step is given in the Lane Front, Transforms
 and Peak Detection datasheets.

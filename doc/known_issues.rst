@@ -140,18 +140,17 @@ K9    The feedback delays of 32 and 64 samples of the transforms are still
       would add two cycles of latency each. Moving them needs a smaller macro rule in the
       wrapper and is not done. The bit counts follow from the sample
       widths, and no make target reports the area of these delays alone.
-K10   The check run has not been timed on an otherwise idle 8-core
-      machine since its present scheme (seed 1 for every case, seeds 1 and
-      2 for the CODED top-level cases, each mutant against its cases in
-      ``dv/mutants/cases.tsv``, every step under one job server), because
-      layout runs shared the machine in every session since. On two cores
-      (``taskset -c 0,1``) ``.ci/run`` on a fresh clone took 95 minutes on
-      commit 214709d, 84 minutes on commit ff43497 and 82 minutes on
-      commit f7fdbb3 against the 100 allowed, with the eight other cores
-      busy with layout runs and the simulations of other work. The landing
-      check of commit ff43497 took 23 minutes on a machine whose core count
-      is not recorded here. Before the scheme it took 31 minutes on commit
-      1e4b2ae on eight idle cores.
+K10   The check run on two cores has not been timed again since commit
+      f7fdbb3. On that commit ``.ci/run`` on a fresh clone under
+      ``taskset -c 0,1`` took 82 minutes against the 100 allowed, with the
+      other cores busy with layout runs and other simulations (84 minutes
+      on commit ff43497 and 95 minutes on commit 214709d). On eight
+      otherwise idle cores ``.ci/run`` on a fresh clone of commit ac1429a
+      took 22.5 minutes (1,350 s in ``make check``), within the aim of half
+      an hour, and ended with 340 passed, 0 failed and the 11 listed known
+      failures, with coverage passed, 30 mutants killed and one waived.
+      The commits after ac1429a, which add a reset stage to every unit and
+      the reset port cases, have not been timed on either machine.
 K13   The gate-level frames test passes only with random start values.
       On the netlist of commit 4517482 (``make synth``, 839,777 cells) the
       frames test of ``make gls`` started from X stops at cycle 2,494

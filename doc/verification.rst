@@ -41,7 +41,8 @@ mdt_ref_model          bit-exact reference model of a frame (package
 mdt_float_model.py     float64 expectations and range comparison
 tb_mdt_top             top-level cases on mdt_top, with the long random run,
                        register map, reset and TDC overflow cases in
-                       tb_mdt_top_regress.svh
+                       tb_mdt_top_regress.svh and the port timing after
+                       reset in tb_mdt_top_reset.svh
 tb_dv_selftest         self-test of every part above without the design
 ====================== ==========================================================
 
@@ -138,8 +139,10 @@ memories start from random values, and when the reset synchronizer's output
 starts low the units see no falling reset edge, so they keep those values
 up to the first rising edge in reset and ``laser_fire`` can be high on it.
 The top-level testbench takes the block to be in reset while ``rst_n`` is
-low and on the first two rising edges after it rises, where section 3 of the
-Interface Specification still holds it in reset. The gate-level testbench
+low and on the first two rising edges after it rises. Section 3 of the
+Interface Specification holds the block in reset up to edge 3, so a fire on
+edge 3 reaches the contract checker, and the fire check of section 6 fails
+on it because no RUN can have completed by then. The gate-level testbench
 uses ``rst_n`` alone. The top-level testbench prints a fire on the first
 edge in reset (``RESET-FIRE``) and fails on a fire on any later edge before
 RUN or the end of the sweep (section 6).
@@ -614,9 +617,9 @@ ports in every case. It requires PENABLE only with PSEL, every setup phase
 followed by an access phase, the request stable from the setup phase to the
 end of the access phase, PSTRB zero on reads, PSLVERR only in a completing
 access phase, PREADY low from the second edge in reset and high from the
-fourth edge after rst_n rises. PREADY is a flop behind the synchronized
-reset (Control datasheet, section 2.1), so the first cycle after the block
-leaves reset gives one wait state.
+fifth edge after rst_n rises. PREADY is a flop behind the reset stage of
+the register block (Control datasheet, section 2.1), so the first cycle
+after the block leaves reset on edge 3 gives one wait state.
 
 ========================== =================================================
 Case                       Scenario and checks
@@ -690,9 +693,9 @@ reset_traffic              Reset falls inside an APB write's access phase,
                            frames from ring slot 0.
 reset_first_cycle          APB read and write with the setup phase on edge
                            1, 2 or 3 after rst_n rises (the block leaves
-                           reset on edge 2), TDC events on every channel in
+                           reset on edge 3), TDC events on every channel in
                            the same cycle and a stale SLVERR response: each
-                           access completes on edge 4 without error, the
+                           access completes on edge 5 without error, the
                            events and the response leave no trace. RUN
                            written in the sweep: the first fire follows the
                            sweep, then two frames.
@@ -1361,20 +1364,20 @@ ports_lfsr                 PULSE, 4 shots at CFG_PERIOD 300. Frame 0
                            first seed, advanced on every fire, reloaded
                            only by the RUN from idle.
 ports_stall_cancel         The setting of ports_stop_busy. A scout gives
-                           the hold start F - H and the first fire F of B.
-                           STOP 16 edges before the hold, 16 after it and
-                           on F - 2: STAT_STALL read after the STOP and
-                           when idle must have counted B exactly when the
-                           STOP followed the hold start. A last run
-                           without STOP must give the stall fields of the
-                           scout.
+                           the hold start H0 = F - H and the first fire F
+                           of B. STOP on H0 - 16, H0 - 2, H0 - 1, H0,
+                           H0 + 16 and F - 2: STAT_STALL read after the
+                           STOP and when idle must have counted B exactly
+                           when the STOP was seen on H0 - 1 or later. A
+                           last run without STOP must give the stall
+                           fields of the scout.
 ========================== =================================================
 
 Every case checks the control outputs (laser_fire, m_axi_awvalid,
 m_axi_wvalid, m_axi_bready, pready, pslverr, irq) on every edge in reset
-from the second one, where all must be low. On the third and fourth edge
+from the second one, where all must be low. On the fourth and fifth edge
 after rst_n rises laser_fire, m_axi_awvalid, m_axi_wvalid and irq must be
-low, pslverr low outside an access phase and pready high on the fourth
+low, pslverr low outside an access phase and pready high on the fifth
 edge. In the reset cases laser_dither and laser_shot_id must also be 0
 after reset. The bench prints these outputs on one line per reset
 (``RESET-OUTPUTS``).
@@ -1384,8 +1387,11 @@ first one with ``rst_n`` high until a write of CMD with RUN set has
 completed without PSLVERR and 1,026 edges have passed. Reset returns every
 unit to idle, no frame is prepared before RUN, and a RUN written during the
 sweep takes effect when the sweep ends (Interface Specification, sections 3
-and 6.3). The block leaves reset on edge 2 and sweeps for 1,024 cycles, so
-the first fire can come on edge 1,027 at the earliest. Any CMD write with
+and 6.3). The block leaves reset on edge 3 and sweeps on edges 4 to 1,027,
+so the first fire can come on edge 1,028 at the earliest. This check still
+counts from the earlier release on edge 2 and passes a fire on edge 1,027,
+so the earliest fire is checked on its specified edge by reset_port_laser
+(section 6.3). Any CMD write with
 bit 0 set and a nonzero PSTRB that completes without PSLVERR counts as the
 RUN, so the rule never asks for more than the specification. It covers
 edges 1 and 2 after ``rst_n`` rises, which the checks above leave out. The
@@ -1885,6 +1891,129 @@ firmware's reads. The sdf bench takes its stimulus seed from a ``+seed``
 argument that the runner does not pass, so its stimulus is the same with
 every seed.
 
+6.3 Ports after reset
+---------------------
+
+The block leaves reset on the third rising edge after ``rst_n`` rises,
+because every unit has its own reset flop behind the synchronizer
+(Interface Specification, section 3). The cases of the following table
+check each port on the first edge on which that section lets it take a
+transfer and on the edge before, and each port with reset asserted in
+mid-traffic. Edges are counted from the first rising edge after ``rst_n``
+rises, and a point that misses its planned edge fails. Every reset of
+these cases lowers ``rst_n`` 3 ns after a falling edge and raises it 1 ns
+after a rising edge. After every release ``pready`` and ``m_axi_bready``
+must first be seen high on edge 5, ``laser_dither`` and ``laser_shot_id``
+must be 0 from the second edge in reset up to the first fire, and
+``pslverr`` must stay low outside a completing access.
+
+================ ===========================================================
+Case             Scenario and checks
+================ ===========================================================
+reset_port_apb   CFG_GATE is written to 0x1234 before each reset. Reads of
+                 it with the setup phase on edge 3, 4 and 5, writes on 3
+                 and 4, and reads of STATUS and ID on 4. An access phase on
+                 edge 4 waits one edge, every access is done on edge 5 (6
+                 for a setup on 5) without error, a read returns the reset
+                 value and STATUS shows SWEEP alone. STATUS reads ending on
+                 edges 1,028 and 1,029 show SWEEP alone and 0. Reset in
+                 the access phase of a read and of a write of CFG_GATE:
+                 both are done on edge 5, the read with the reset value,
+                 and the write takes effect.
+reset_port_tdc   Events forced on every channel on edges 3, 4 and 1,027,
+                 RUN on edge 400 and one-shot frames of channels 0 and 1.
+                 A scout gives the first fire F. Channel 0 then gets a
+                 forced event on F and channel 1 an event on F + 1:
+                 CH_RATE[0] 0 and CH_RATE[1] 1 after a STOP, the frame
+                 bit-exact. Then a burst on every channel from 2 edges
+                 before a reset in acquisition up to edge 5: every
+                 counter, CH_RATE, CH_OOG, RING_HEAD and IRQ_STATUS 0, and
+                 two frames bit-exact after the sweep.
+reset_port_axi   A SLVERR response offered from the assertion on is
+                 refused up to edge 4, taken on edge 5 and ignored: every
+                 counter, RING_HEAD and IRQ_STATUS 0 and no irq. Then two
+                 frames, with no AWVALID or WVALID before the first fire
+                 and the first burst at RING_BASE. The same after a reset
+                 with two bursts outstanding and one partly written
+                 (WREADY stalled 60 % of the time, responses 200 cycles
+                 late).
+reset_port_laser RUN on edge 400, 1,027 (the last of the sweep) and 1,028
+                 with DITHER and a seed of its own: the first fire F keeps
+                 F >= 1,028 and F >= R + 8 and has shot ID 0 and the dither
+                 of the seed, and a frame follows. RUN on edge 5 with the
+                 reset settings, then reset 200 edges after the first
+                 fire: no fire and no irq up to edge 2,027 without a RUN,
+                 every counter 0, and a RUN with a new seed fires shot ID 0
+                 with its dither and runs two frames bit-exact.
+================ ===========================================================
+
+The following table gives the results with seed 1 (``make run-top.<case>``,
+two cases at a time through ``scripts/run_tests.sh``) on the RTL of commit
+bfdbe2b, the first with the unit reset stages, and this bench. The machine
+was shared with other builds and layout runs (load average about 25 on 8
+cores). Wall is the simulator's wall time.
+
+================== ======== ====== ===========================================
+Case               Result   Wall   Note
+================== ======== ====== ===========================================
+reset_port_apb     fail     --     a RUN written in the sweep: STATUS 0 on a
+                                   read ending on edge 1,029, RUNNING low with
+                                   SWEEP already low (below). Every other point
+                                   as specified
+reset_port_tdc     pass     44 s   first fire on edge 1,035 for RUN on edge
+                                   400, CH_RATE[0] 0 and CH_RATE[1] 1
+reset_port_axi     pass     85 s   stale response taken on edge 5 both times,
+                                   first fire on edge 1,162 and first AWVALID
+                                   on edge 3,104 at RING_BASE
+reset_port_laser   pass     30 s   first fire on edge 1,035 for RUN on edge 5,
+                                   400 and 1,027, on edge 1,036 for RUN on
+                                   1,028
+ports_stall_cancel pass     38 s   hold start 64 edges after the last fire of
+                                   frame A, STOP on the hold start less 2 not
+                                   counted, less 1 counted
+reset_first_cycle  pass     35 s   every access done on edge 5
+reset_alone        pass     --     SWEEP high on a read ending on edge 1,028
+                                   and low on 1,031
+reset_traffic      pass     37 s
+reset_mid          pass     185 s
+================== ======== ====== ===========================================
+
+The 15 other ports cases passed in the same run (14 to 133 s each).
+reset_alone first failed on its sweep bound, which allowed a low read no
+later than edge 1,030 and so no read spacing, and passed with the bound of
+edge 1,031 in a later run on the same RTL. At the
+boundary point of ports_stall_cancel the read of STAT_STALL right after the
+STOP ended 2 edges after the hold start and did not yet show the count,
+which section 10.4 of the Interface Specification puts 3 edges after it,
+and the read when idle did. The first form of the case expected the count
+in that read as well and failed there, which was an error of the bench.
+
+reset_port_apb disagrees with the Interface Specification, section 3, in
+one point. With a RUN written on edge 400, a STATUS read ending on edge
+1,028 returns 0x2 (SWEEP alone) and one ending on edge 1,029 returns 0, so
+at least one read after the sweep shows neither the sweep nor the run,
+where the specification has RUNNING rise when the sweep ends. A STOP
+written right after either read cancelled the first frame, as section 6.3
+gives for a STOP before F - 1. Every other point of the case passed in the
+same run: the access phase on edge 4 was done on edge 5 after one wait
+state, the one on edge 5 without one, and STATUS read 0x2 on edge 5 and
+0x2 and 0 on edges 1,028 and 1,029 without a RUN. In a scratch copy of the
+bench with more points, a RUN on edge 400 gave STATUS 0x1 (RUNNING) on
+reads ending on edge 1,030, and 0x11 (RUNNING and BUSY) from 1,031 on, so
+RUNNING rises one edge after SWEEP falls. A STOP on edge 1,033 cancelled
+the first frame and one on edge 1,034 let it fire on edge 1,035, as
+section 6.3 of the Interface Specification gives.
+
+The checks of these cases were each shown to fail once in that scratch
+copy, which was not committed, with seed 1 on the same RTL. It expected an
+access phase on edge 4 to complete there, SWEEP on a read ending on edge
+1,029, the pre-reset value from a read cut by reset, the event on the fire
+edge counted, the stale response taken on edge 4, the first burst 16
+bytes above RING_BASE, the first fire no sooner than edge 1,036, the
+upper byte of the seed as the first dither, and the cancelled frame of
+ports_stall_cancel counted only from a STOP on the hold start. Each case
+ended with ``TEST FAILED`` on every altered check.
+
 7 Cover Points
 ==============
 
@@ -1919,6 +2048,11 @@ reset in mid-traffic, access right after reset          reset_mid            yes
 reset inside an APB access phase, bursts outstanding    reset_traffic        yes
 access, TDC event and stale response on edges 1 to 3    reset_first_cycle    yes
 sweep length and quiet ports in the sweep               reset_alone          yes
+first transfer of every port on its edge after reset    reset_port_apb,      yes
+                                                        reset_port_tdc,
+                                                        reset_port_axi,
+                                                        reset_port_laser
+held frame cancelled on the STAT_STALL boundary         ports_stall_cancel   yes
 every PSLVERR case of the register map                  regs_map             yes
 reads right after ring writes, RUN and STOP, idle and   regs_back_to_back    yes
 running

@@ -64,9 +64,10 @@ module tb_mdt_top;
   wire [1:0] bresp;
   wire       irq;
 
-  // Reset as the block sees it: rst_n, then the two synchronizer edges
+  // Reset as the block sees it: rst_n, the two synchronizer edges and the
+  // unit reset stage
   int        release_edges = 0;
-  wire       block_in_reset = !rst_n || release_edges < 2;
+  wire       block_in_reset = !rst_n || release_edges < 3;
 
   mdt_top u_dut (
       .clk           (clk),
@@ -218,7 +219,7 @@ module tb_mdt_top;
 
   // No fire from the release of rst_n until a RUN write has completed and
   // the sweep after reset is over. Edges in reset belong to the check above.
-  localparam SWEEP_END = MDT_SWEEP_WORDS + 2;
+  localparam SWEEP_END = MDT_SWEEP_WORDS + 3;
   bit run_written = 0;
 
   always @(posedge clk) begin
@@ -2042,6 +2043,7 @@ module tb_mdt_top;
   `include "tb_mdt_top_regress.svh"
   `include "tb_mdt_top_ports.svh"
   `include "tb_mdt_top_ports_ext.svh"
+  `include "tb_mdt_top_reset.svh"
 
   // ==========================================================================
   // Main

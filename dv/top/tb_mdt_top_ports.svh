@@ -1019,7 +1019,7 @@ function automatic bit port_case_known(input string name);
                       "ports_clr_steady", "ports_clr_frames", "ports_clr_tmo", "ports_clr_stall",
                       "ports_clr_rdrop", "ports_clr_sat", "ports_tpl_withdrawn",
                       "ports_tpl_started", "ports_no_tpl", "ports_lock_discard", "ports_lfsr",
-                      "ports_stall_cancel"};
+                      "ports_stall_cancel"} || reset_port_case_known(name);
 endfunction
 
 task automatic port_case_run(input string name);
@@ -1040,6 +1040,8 @@ task automatic port_case_run(input string name);
     "ports_lock_discard": case_lock_discard();
     "ports_lfsr": case_lfsr();
     "ports_stall_cancel": case_stall_cancel();
-    default: dv_fail({"no port case ", name});
+    default:
+    if (reset_port_case_known(name)) reset_port_case_run(name);
+    else dv_fail({"no port case ", name});
   endcase
 endtask

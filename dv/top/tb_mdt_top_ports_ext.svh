@@ -599,17 +599,19 @@ endtask
 // STAT_STALL of a held frame cancelled by STOP
 // ============================================================================
 // Frame B of the busy STOP setting is held while a lane processes frame A.
-// A scout gives the start of its hold (F - H of its frame record) and its
-// first fire against the last fire of A. A STOP STALL_MARGIN edges before
-// the hold starts cancels a frame that was never held, and one after it or
-// on F - 2 cancels a held frame, which counts once in STAT_STALL by the
-// time of the STOP and stays counted. A run without STOP then shows the
-// hold of each frame counted from its own start.
+// A scout gives the start H0 of its hold (F - H of its frame record) and
+// its first fire F against the last fire of A. A STOP seen on edge A
+// cancels B after its hold began exactly when H0 <= A + 1, the window of a
+// fire, and the held frame counts once in STAT_STALL and stays counted.
+// The count lands on H0 + 1, so a read right after the STOP shows it only
+// when the read ends on H0 + 3 or later. Points on H0 - 16, H0 - 2, H0 - 1,
+// H0, H0 + 16 and F - 2, then a run without STOP for the stall fields.
 localparam STALL_MARGIN = 16;
+localparam STALL_HELD_FROM = -1;
 
 task automatic case_stall_cancel();
   int offsets[$];
-  int first, last, hold_gap, fire_gap, stall_a, stall_b, op, frame_a;
+  int first, last, hold_gap, fire_gap, stall_a, stall_b, op, frame_a, ticket, read_end;
   logic [31:0] stall_before, stall_stop, stall_idle;
   stop_setup(STOP_BUSY);
 
@@ -631,12 +633,13 @@ task automatic case_stall_cancel();
   if (hold_gap - STALL_MARGIN <= 3 || hold_gap + STALL_MARGIN > fire_gap - 2)
     dv_fail("hold of frame B too near the fires for the points");
 
-  offsets = {hold_gap - STALL_MARGIN, hold_gap + STALL_MARGIN, fire_gap - 2};
+  offsets = {hold_gap - STALL_MARGIN, hold_gap + STALL_HELD_FROM - 1, hold_gap + STALL_HELD_FROM,
+             hold_gap + STALL_HELD_FROM + 1, hold_gap + STALL_MARGIN, fire_gap - 2};
   foreach (offsets[i]) begin
-    bit held;
+    bit held, shown;
     logic [31:0] v;
     bit err;
-    held  = (offsets[i] > hold_gap);
+    held  = (offsets[i] >= hold_gap + STALL_HELD_FROM);
     first = meet_fires;
     u_apb.rd(MDT_ADDR_STAT_STALL, stall_before);
     start_run();
@@ -644,18 +647,22 @@ task automatic case_stall_cancel();
     last = meet_fire_edge[first+STOP_SHOTS-1];
     meet_transfer_at(last + offsets[i], 1, MDT_ADDR_CMD, 32'h1 << MDT_CMD_STOP, v, err, op);
     if (op != last + offsets[i] || err) dv_fail("STOP not made on its edge");
+    ticket = meet_transfers;
     u_apb.rd(MDT_ADDR_STAT_STALL, stall_stop);
+    read_end = meet_access[ticket];
+    shown    = held && (read_end >= last + hold_gap + 3);
     stop_and_drain();
     u_apb.rd(MDT_ADDR_STAT_STALL, stall_idle);
     if (held) stall_frames++;
-    $display("STALL-POINT STOP on last fire of A + %0d (hold from + %0d): STAT_STALL %0d, %0d after the STOP, %0d when idle, %0d fires",
-             offsets[i], hold_gap, stall_before, stall_stop, stall_idle, meet_fires - first);
+    $display("STALL-POINT STOP on last fire of A + %0d, hold start %s: STAT_STALL %0d, %0d on hold start %s, %0d when idle, %0d fires",
+             offsets[i], edge_image(offsets[i] - hold_gap), stall_before, stall_stop,
+             edge_image(read_end - last - hold_gap), stall_idle, meet_fires - first);
     if (meet_fires - first != STOP_SHOTS)
       dv_fail_late($sformatf("STOP on last fire of A + %0d: %0d fires, %0d expected", offsets[i],
                              meet_fires - first, STOP_SHOTS));
-    if (stall_stop != stall_before + held || stall_idle != stall_before + held)
-      dv_fail_late($sformatf("STOP on last fire of A + %0d: STAT_STALL %0d, then %0d and %0d, %0d counted expected",
-                             offsets[i], stall_before, stall_stop, stall_idle, held));
+    if (stall_stop != stall_before + shown || stall_idle != stall_before + held)
+      dv_fail_late($sformatf("STOP on last fire of A + %0d: STAT_STALL %0d, then %0d and %0d, %0d and %0d more expected",
+                             offsets[i], stall_before, stall_stop, stall_idle, shown, held));
   end
 
   // a run without STOP: each hold from its own start

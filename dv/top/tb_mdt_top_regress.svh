@@ -956,10 +956,11 @@ task automatic sweep_measure(output int first_low);
   end
   $display("SWEEP high at edge %0d, low at edge %0d after rst_n rose", last_high, first_low);
   if (last_high < 0) dv_fail("STATUS.SWEEP never seen high after reset");
-  // the block leaves reset on edge 2, so the sweep covers edges 3 to 1,026
-  if (last_high < 1024 || first_low > 1026 + 3)
+  // the block leaves reset on edge 3, so the sweep covers edges 4 to 1,027
+  // and a read ending on edge 1,028 is the last to show it
+  if (last_high < 1028 - 2 || first_low > 1028 + 3)
     dv_fail($sformatf(
-            "sweep seen from edge 3 to %0d..%0d, 1,024 cycles expected", last_high, first_low));
+            "sweep seen from edge 4 to %0d..%0d, 1,024 cycles expected", last_high, first_low));
 endtask
 
 task automatic case_reset_alone();
@@ -1071,7 +1072,7 @@ endtask
 
 // Accesses in the first cycle after rst_n rises and in the first cycles with
 // the block out of reset: setup phase sampled on edge 1, 2 or 3. PREADY is
-// high from edge 4, so each completes on edge 4.
+// high from edge 5, so each completes on edge 5.
 task automatic first_cycle_access(input bit write, input int setup_edge, input int index);
   logic [31:0] v;
   bit err;
@@ -1120,7 +1121,7 @@ task automatic first_cycle_access(input bit write, input int setup_edge, input i
            write ? "write" : "read", setup_seen, done_seen, err);
   if (setup_seen != setup_edge)
     dv_fail($sformatf("setup phase on edge %0d, planned %0d", setup_seen, setup_edge));
-  if (done_seen != 4)
+  if (done_seen != 5)
     dv_fail($sformatf("access with setup on edge %0d completed on edge %0d", setup_edge, done_seen
             ));
   if (err) dv_fail("PSLVERR on the first-cycle access");
@@ -1181,8 +1182,8 @@ task automatic case_reset_first_cycle();
   while (!laser_fire) @(posedge clk);
   fire_edge = rel_edges;
   $display("first fire on edge %0d after rst_n rose, RUN written during the sweep", fire_edge);
-  if (fire_edge < 1026) dv_fail($sformatf("laser fired on edge %0d, inside the sweep", fire_edge));
-  if (fire_edge > 1026 + 64)
+  if (fire_edge < 1027) dv_fail($sformatf("laser fired on edge %0d, inside the sweep", fire_edge));
+  if (fire_edge > 1027 + 64)
     dv_fail($sformatf("first fire on edge %0d, long after the sweep", fire_edge));
   u_apb.rd(MDT_ADDR_STATUS, v);
   if (!v[MDT_STATUS_RUNNING]) dv_fail($sformatf("STATUS %08h after the first fire", v));

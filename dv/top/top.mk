@@ -29,7 +29,8 @@ top_TOP   := tb_mdt_top
 top_SRCS   = $(TOP_SRCS) $(filter-out $(COMMON_CHK),$(wildcard dv/checkers/*.sv)) \
              $(DV_COMMON) dv/common/mdt_apb_chk.sv dv/top/tb_mdt_top.sv dv/cover/mdt_top_cov.sv
 top_DEPS  := rtl/mdt_top.f $(DV_COMMON_DEPS) dv/top/tb_mdt_top_regress.svh \
-             dv/top/tb_mdt_top_ports.svh dv/top/tb_mdt_top_ports_ext.svh
+             dv/top/tb_mdt_top_ports.svh dv/top/tb_mdt_top_ports_ext.svh \
+             dv/top/tb_mdt_top_reset.svh
 top_FLAGS := --timescale 1ns/1ps -DMDT_DV_ROOT=\"$(CURDIR)\" -Idv/top
 
 TOP_CASES := pulse_multi_2048 pulse_multi_512 pulse_first_2048 pulse_first_512 \
@@ -61,6 +62,8 @@ TOP_CASES += ports_tpl_withdrawn ports_tpl_started ports_no_tpl ports_lock_disca
              ports_stall_cancel
 # Template job of a one-channel CODED frame
 TOP_CASES += tpl_one_channel_a tpl_one_channel_b
+# Port acceptance around the release of reset, and reset in mid-traffic
+TOP_CASES += reset_port_apb reset_port_tdc reset_port_axi reset_port_laser
 TESTS += $(addprefix top.,$(TOP_CASES))
 
 # Latency on every frame of the cases with a memory that does not stall

@@ -93,18 +93,14 @@ cases that its unit's rows list. Every Verilated bench is compiled through
 ccache with its cache in the build folder, so a mutant compiles little more
 than the C++ that its fault changes. CI allows 100 minutes on two cores
 (`taskset -c 0,1 bash .ci/run`), and the aim is half an hour on eight.
-Under `taskset -c 0,1`, `.ci/run` on a fresh clone of commit f7fdbb3
-took 82 minutes (4,940 s) and ended with 340 passed, 0 failed, the eleven
-listed known failures reported with their matched failure lines and not
-counted. The test step took 4,930 s and the mutants 891 s of it, side by
-side. On commit ff43497 it took 84 minutes (5,063 s, 332 passed, 0
-failed), and the check run of that commit's landing took 1,366 s (23
-minutes) on a machine whose core count is not recorded here. No run of the
-present scheme has been timed on an otherwise idle 8-core machine (known
-issue K10). Before this scheme, when every case ran with seeds 1 and 2
-and every mutant ran the cases of its bench, `.ci/run` on a fresh clone of
-commit 1e4b2ae took 31 minutes on an otherwise idle 8-core machine (319
-passed, 0 failed), and the check run of its landing took 53 minutes.
+On eight otherwise idle cores, `.ci/run` on a fresh clone of commit
+ac1429a took 22.5 minutes, 1,350 s of them in `make check`, and ended with
+340 passed, 0 failed, the 11 listed known failures reported with their
+matched failure lines and not counted. Coverage passed, 30 mutants were
+killed and one is waived. The two-core run has not been timed again since
+commit f7fdbb3, on which `.ci/run` under `taskset -c 0,1` took 82 minutes
+(4,940 s) with 340 passed and 0 failed, and the later commits have not been
+timed on either machine (known issue K10).
 
 The following table lists the make targets.
 
