@@ -31,15 +31,13 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       every layout target, and their RTL has changed since only by the
       signal renames that ``make equiv-names`` proves equivalent (Layout
       document, sections 1.1 and 6). ``mdt_reg`` and ``mdt_sch`` meet every
-      target on their present RTL (commit ff43497). ``mdt_wr`` is listed after two
-      missed runs: its fourth run (commit 6a198d8) routed every net without
-      a DRC violation but misses setup by 0.144 ns at the slow corner and
-      hold by 0.339 ns (slow) and 0.180 ns (fast), through hold buffers
-      that the 0 ns input minimum put on its input paths and at a data
-      input of a record macro. Its fifth run, with the flop-input class of
-      its inputs and a 0.6 ns hold margin, reached detailed routing with
-      0.02 ns of setup slack after global routing and was lost with a
-      restart of the machine. ``mdt_xsp`` meets every target in its second
+      target on their present RTL (commit ff43497). Every unit has had a
+      local reset stage since commit c79f218, and only ``mdt_tdc``,
+      ``mdt_hst`` and ``mdt_wr`` were laid out again with it. The runs
+      of the other units are on the RTL before it. ``mdt_wr`` meets every
+      target in its sixth run (commit c79f218), with the flop-input class of its inputs
+      and a 0.6 ns hold margin, after its fourth run (commit 6a198d8) had
+      missed setup by 0.144 ns and hold by 0.339 ns. ``mdt_xsp`` meets every target in its second
       run (commit ff43497, 0.4 ns hold margin). ``mdt_tdc`` and ``mdt_hst`` are listed after two
       missed runs. Both runs of each route every net without a DRC
       violation and meet hold, and miss setup at the slow corner on the
@@ -133,6 +131,16 @@ K8    CODED ranges at the top level miss the 99 % target with templates of
       photon, memory or template stimulus (Verification Plan, section 6.1),
       so these runs show that the misses do not depend on the initial
       state. Seeds 8 to 10 were not run.
+
+      The exact refinement of revision 4 of the architecture, which decides
+      CODED selections on exact correlation values at nominated lags, was
+      modelled in the lane model (Lane Model Notes, section 6). With every
+      nominated lag refined it removes every tie miss of the MULTI_EVENT
+      study cases, which reach 100 % (``make coded-study``). It is not
+      built, because the candidate table rule must change first. The next
+      design step must choose between deciding the lags beyond the table on
+      their streaming values with C = 16 and dropping them with C = 32, and
+      must keep templates longer than 64 samples within the cycle budget.
 K9    The feedback delays of 32 and 64 samples of the transforms are still
       flops in the release RTL (commit cac5787, Transforms Datasheet,
       section 6). At 36 and 42 bits a sample they hold 1,152 to 2,688

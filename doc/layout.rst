@@ -196,7 +196,15 @@ hold.
 At ``mdt_top``, ``rst_n`` only reaches the asynchronous pins of the reset
 synchronizer, so paths from it are false. A unit receives the synchronized
 reset on its ``rst_n`` port, so recovery and removal from that port are
-timed.
+timed, in the flop-input class because the port is driven by the last flop
+of the synchronizer. The port reaches one flop of the unit only, its local
+reset stage (``mdt_rst_stage``), which asserts with the port and releases
+on the next edge. The stage drives every other flop of the unit, so the
+recovery and removal checks of the unit's reset tree start at a flop of
+the unit and have a whole cycle for the buffers that placement puts on
+that net. Before the stages were added the port drove every flop of the
+unit, and ``mdt_tdc`` and ``mdt_hst`` missed recovery with 3.2 ns of the
+cycle given to the port (section 6).
 
 4 Floorplan and Power Grid
 ==========================
@@ -537,7 +545,7 @@ sdf_fiv_ctl  4565536    895      0    16,484 66.7  0.386 1.473  0.741  0.161    
 mdt_reg      ff43497 10,034      1   253,879 43.7  0.101 1.425  0.618  0.103        0   0 met
 sdf_ffw_bf6  955dc2c 13,968      0   272,924 50.9  0.335 4.479  0.653  0.125        0   0 met
 sdf_fiv_bf10 cc60fb4  6,165      2   323,044 39.1  0.307 4.410  0.617  0.119        0   0 met
-mdt_wr       6a198d8 16,061      4   692,105 41.6 -0.144 4.283 -0.339 -0.180        0   0 missed
+mdt_wr       c79f218 20,820      4   768,132 46.1  0.026 4.436  0.597  0.218        0   0 met
 sdf_ffw_bf9  955dc2c  5,203      2   190,327 41.5  0.706 4.579  0.922  0.250        0   0 met
 sdf_ffw_bf10 955dc2c  5,463      2   257,881 39.8  0.315 4.411  0.929  0.261        0   0 met
 sdf_ffw_tw4  955dc2c 14,901      0   178,092 38.2  0.905 1.686  0.716  0.139        0   0 met
@@ -883,3 +891,25 @@ place of those of commits cac5787 and bfeea76. With them every unit and
 every block of the transforms has layout figures on its present RTL:
 every unit meets every target apart from ``mdt_wr``, ``mdt_tdc`` and
 ``mdt_hst``, which are listed after two missed runs.
+
+The sixth run of ``mdt_wr`` (commit c79f218, the first with the unit
+reset stages, with the flop-input class of its inputs and the 0.6 ns hold
+margin of section 4) meets every target, which the table gives in place of
+the fourth run. It took 121 minutes with two threads beside two other
+layout runs and the check runs. The fourth run (commit 6a198d8) had missed
+setup by 0.144 ns on a path from the input ``reg_ring_size[0]`` to the
+burst address register ``wr_as_addr[22]``, and hold by 0.339 ns (slow) and
+0.180 ns (fast) at a data input of a two-port record macro, which needs
+0.95 ns of hold at the slow corner. Both came from the port budgets and not
+from the RTL or the macro placement. The 0 ns input minimum against the
+0.86 ns clock latency of the macros put eight hold buffers of 0.6 to 0.7 ns
+on the input nets, which the setup paths share, and the 0.2 ns hold margin
+was used up by the routed wires and the macro clock pins. With the
+flop-input class (0.3 ns minimum, the driver's clock latency and
+clock-to-output time in ``mdt_top``) the repair needs few hold buffers on
+those nets, and the 0.6 ns margin covers the loss from global routing to
+the finished layout. The worst setup path of the sixth run is of the same
+kind, from ``reg_ring_size[5]`` to ``wr_as_addr[8]`` with 0.026 ns, and
+the worst hold path at the fast corner ends at a data input of a record
+macro (``u_rec_ram``) with 0.218 ns. The recovery and removal of the unit
+reset start at the reset stage and meet by 0.69 ns or more.
