@@ -2055,6 +2055,15 @@ module tb_mdt_top;
   bit   rand_coded;
   int   rand_frames;
 
+  // Assertions from the second edge in reset. A synchronizer output that
+  // starts low gives the reset stages of the units no falling edge, so the
+  // units clear their random start values only on the first rising edge.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    #1 $asserton;
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "pulse_multi_2048";
     u_wd.set_limit(3000000, {"case ", test_name});

@@ -269,6 +269,23 @@ task automatic case_b2b();
   end
 endtask
 
+// The unit leaves reset on the edge after rst_n rises and must drop a sample
+// taken on that edge. A stray job start is driven there, so a unit released
+// one edge early passes it to the output and one released late loses the
+// first sample of the next channel.
+task automatic wait_unit_release();
+  @(negedge clk);
+  if (dut.pil_rst_n) fail("unit left reset with rst_n, not on the next edge");
+  lane_valid = 1'b1;
+  lane_data  = 16'($urandom);
+  lane_sb    = make_sb(1'b1, 1'b0, $urandom_range(15), MDT_JOB_DATA, $urandom_range(1), 1'b0);
+  lane_early = 12'($urandom);
+  lane_info  = {$urandom, $urandom};
+  @(posedge clk);
+  #1 lane_valid = 1'b0;
+  if (!dut.pil_rst_n) fail("unit still in reset after the edge that follows rst_n");
+endtask
+
 task automatic case_reset();
   set_slot(0, MDT_SIZE_256, 1'b1, 1000);
   make_ambient(256, 1000, 0, 8, 1'b1);
@@ -288,10 +305,11 @@ task automatic case_reset();
   repeat (40) @(posedge clk);
   @(negedge clk);
   quiet = 1'b0;
-  // an access in the first cycle after reset
+  // an access in the first cycle after the unit's own release
   rst_n <= 1'b0;
   repeat (2) @(posedge clk);
   rst_n <= 1'b1;
+  wait_unit_release();
   make_ambient(256, 1000, 20, 8, 1'b1);
   send_channel(hq, 0, 2, 20);
   make_ambient(256, 1000, 0, 2, 1'b1);
@@ -304,7 +322,7 @@ endtask
 // Reset is asserted cut input cycles after a channel starts (past the end of
 // the channel when cut >= n, up to the summary) and held for hold cycles
 // with junk on the lane. The next channel starts in the first cycle after
-// the release and is compared with the model.
+// the unit's own release and is compared with the model.
 task automatic reset_in_channel(input int cut, input int hold, input int size, input bit fp,
                                 input int chan);
   int n, shots, early;
@@ -341,6 +359,7 @@ task automatic reset_in_channel(input int cut, input int hold, input int size, i
   drive_stop = 1'b0;
   @(posedge clk);
   rst_n <= 1'b1;
+  wait_unit_release();
 
   // clean channel right behind the release, then one more and a flush
   gap_percent = 0;

@@ -377,8 +377,18 @@ module tb_reg #(
     endcase
   endfunction
 
+  // Model reset, released one edge after rst_n as by the unit's reset
+  // stage. It is built here and not taken from the unit, so that a unit
+  // leaving reset on another edge disagrees with the model.
+  logic m_rst_n = 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+    if (!rst_n) m_rst_n <= 1'b0;
+    else m_rst_n <= 1'b1;
+  end
+
+  always @(posedge clk or negedge m_rst_n) begin
+    if (!m_rst_n) begin
       m_irq <= '0;
       for (int i = 0; i < STAT_NUM; i++) m_stat[i] <= '0;
       for (int i = 0; i < STAT_NUM; i++) m_snap[i] <= '0;
@@ -415,13 +425,13 @@ module tb_reg #(
   // access phase
   logic m_wr_busy_prev;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) m_wr_busy_prev <= 1'b0;
+  always @(posedge clk or negedge m_rst_n) begin
+    if (!m_rst_n) m_wr_busy_prev <= 1'b0;
     else m_wr_busy_prev <= wr_busy;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge m_rst_n) begin
+    if (!m_rst_n) begin
       m_run_after  <= 1'b0;
       m_stop_after <= 1'b0;
       m_ring_after <= 1'b0;
@@ -1667,11 +1677,13 @@ module tb_reg #(
     psel = 1'b0;
     penable = 1'b0;
     rst_n = 1'b1;
-    // A transfer whose setup phase is the first cycle after reset
+    // A transfer whose setup phase is the unit's first cycle out of reset
     apb(1'b1, MDT_ADDR_CFG_GATE, 32'd4321, 4'hF, d, e);
     rd_check(MDT_ADDR_CFG_GATE);
-    // A transfer held across the reset release: the access phase meets the
-    // first cycle out of reset, which has PREADY low
+
+    // A transfer held across the reset release. PREADY stays low in the
+    // first two cycles after rst_n, because the unit's reset stage releases
+    // on the first edge and PREADY rises on the second.
     @(negedge clk);
     rst_n = 1'b0;
     m_reset();
@@ -1689,7 +1701,10 @@ module tb_reg #(
     if (pready !== 1'b0) fail("PREADY high in the first cycle after reset");
     @(negedge clk);
     #1;
-    if (pready !== 1'b1) fail("PREADY low in the second cycle after reset");
+    if (pready !== 1'b0) fail("PREADY high in the second cycle after reset");
+    @(negedge clk);
+    #1;
+    if (pready !== 1'b1) fail("PREADY low in the third cycle after reset");
     if (pslverr !== 1'b0) fail("PSLVERR on the held transfer");
     @(posedge clk);
     m_rw[MDT_ADDR_CFG_SHOTS] = 32'd99;
@@ -1698,7 +1713,8 @@ module tb_reg #(
     penable = 1'b0;
     check_all();
     check_cfg();
-    // A read in the first cycle after a reset, back to back
+
+    // A read in the unit's first cycle after a reset, back to back
     @(negedge clk);
     rst_n = 1'b0;
     m_reset();

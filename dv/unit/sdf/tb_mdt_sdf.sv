@@ -923,6 +923,11 @@ module tb_mdt_sdf #(
     run_model("bitexact");
   endtask
 
+  // Local reset stages of the units
+  wire [3:0] unit_rst_n = {
+    u_ffw.ffw_rst_n, u_xsp.xsp_rst_n, u_fiv.fiv_rst_n, u_fiv_solo.fiv_rst_n
+  };
+
   // Reset in mid-traffic, then a clean frame from the first cycle after reset
   task automatic case_reset_mid();
     void'($system("rm -rf reset_mid && mkdir -p reset_mid"));
@@ -955,8 +960,22 @@ module tb_mdt_sdf #(
       repeat (4) @(posedge clk);
       #3 rst_n = 1'b1;
       if (ffw_valid || xsp_valid || fiv_valid) fail("output valid right after reset");
+      if (unit_rst_n != '0) fail("unit left reset with rst_n, not on the next edge");
 
-      // The template job starts on the first edge after reset
+      // The units leave reset on the next edge and must drop a sample taken
+      // there. A stray job start is driven on that edge and kept out of the
+      // dump, so a unit released one edge early or late fails the comparison.
+      fir_valid <= 1'b1;
+      fir_data  <= DW'($urandom);
+      fir_sb    <= '0;
+      fir_sb[MDT_SB_FIRST] <= 1'b1;
+      fir_sb[MDT_SB_JOB_LSB+:2] <= MDT_JOB_TPL;
+      fir_scale <= MDT_XS_W'({$urandom, $urandom});
+      @(posedge clk);
+      @(negedge clk);
+      if (unit_rst_n != '1) fail("unit still in reset after the edge that follows rst_n");
+
+      // The template job starts on the first edge after the units' release
       open_run("reset_mid", $sformatf("r%0d_n%0d", c, n), 1'b1, 1'b0);
       histogram(n, 0, d);
       gap_pct = 0;

@@ -203,8 +203,18 @@ module tb_mdt_seq;
     if (got != want) dv_fail($sformatf("cycle %0d: %s is %0d, model %0d", cyc, what, got, want));
   endtask
 
+  // Model reset, released one edge after rst_n as by the unit's reset
+  // stage. It is built here and not taken from dut.seq_rst_n, so that a
+  // unit leaving reset on another edge disagrees with the model.
+  logic m_rst_n = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_rst_n <= 1'b0;
+    else m_rst_n <= 1'b1;
+  end
+
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!m_rst_n) begin
       model_reset();
     end else begin
       bit first_due, first_go, next_go, go, done, expire, clear;
@@ -585,11 +595,25 @@ module tb_mdt_seq;
     sch_seq_admit   = 1'b0;
     step(5);
     rst_n = 1'b1;
-    // RUN in the first cycle after reset, fire at once
+
+    // RUN in the first cycle after rst_n, ignored by the unit in reset
     fire_log.delete();
     dither_log.delete();
-    do_run(16'h5555);
+    do_run(16'h3333);
     run_frame(1, make_cfg(3, 32, 1, 16'hFFFF));
+    if (laser_shot_id != 0) dv_fail("shot ID did not restart at 0");
+    wait_done();
+    if (dither_log[0] != 8'(MDT_RST_SEED)) dv_fail("RUN taken in the reset stage's cycle");
+
+    // RUN in the unit's first cycle, one edge after rst_n, fire at once
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    fire_log.delete();
+    dither_log.delete();
+    step();
+    do_run(16'h5555);
+    run_frame(0, make_cfg(3, 32, 1, 16'hFFFF));
     if (laser_shot_id != 0) dv_fail("shot ID did not restart at 0");
     wait_done();
     if (dither_log[0] != 8'h55) dv_fail("first dither after reset and RUN");

@@ -244,8 +244,18 @@ module tb_mdt_tdc;
     return (v > 65535) ? 65535 : v;
   endfunction
 
+  // Model reset, released one edge after rst_n as by the unit's reset
+  // stage. It is built here and not taken from dut.tdc_rst_n, so that a
+  // unit leaving reset on another edge disagrees with the model.
+  logic m_rst_n = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_rst_n <= 1'b0;
+    else m_rst_n <= 1'b1;
+  end
+
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!m_rst_n) begin
       model_reset();
       hst_tdc_pop = '0;
     end else begin
@@ -785,10 +795,17 @@ module tb_mdt_tdc;
     seq_acq = 1'b0;
     sched.delete();
     step(4);
-    // events and a fire in the first cycle after reset
     rst_n = 1'b1;
-    tdc_valid = '1;
     cfg = make_cfg(0, 0, 10, 0, 3, 150, 16'hFFFF, 16);
+
+    // Events and a fire in the first cycle after rst_n, which the unit's
+    // reset stage spends, then events in the gate of that fire
+    tdc_valid = '1;
+    fire_shot(cfg, 0, 1, 0, 0);
+    for (int c = 0; c < NC; c++) put_event(cyc + 1, c, 20 + c);
+    step();
+
+    // The frame starts in the unit's first cycle
     fire_shot(cfg, 1, 1, 0, 0);
     for (int c = 0; c < NC; c++) put_event(cyc + 1, c, 20 + c);
     step();

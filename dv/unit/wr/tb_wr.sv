@@ -195,6 +195,9 @@ module tb_wr;
     reg_ring_tail = 0;
   endtask
 
+  // The reset check skips the first edge of the simulation. A reset stage
+  // that starts at 0 gives the unit no falling reset edge, so its other
+  // flops only clear on that edge.
   always @(posedge clk) begin
     if (rst_n) begin
       n_drop_pulse += int'(wr_rec_drop);
@@ -202,7 +205,7 @@ module tb_wr;
       n_frame_done += int'(wr_frame_done);
       n_axi_err += int'(wr_axi_err);
       if (n_frame_done > n_frame_b) fail("frame done before the frame record's response");
-    end else if (m_axi_awvalid || m_axi_wvalid) begin
+    end else if (cycle != 0 && (m_axi_awvalid || m_axi_wvalid)) begin
       fail("AXI request in reset");
     end
   end
@@ -692,10 +695,17 @@ module tb_wr;
     sch_wr_frame_valid = 1'b0;
     if (!wr_busy) fail("reset test did not reset in mid-traffic");
     do_reset(4);
-    // A response left over from before the reset is ignored
+
+    // A response left over from before the reset is taken and ignored.
+    // BREADY stays low through the first edge after rst_n, which the reset
+    // stage spends, and rises on the second, so the response offered from
+    // the first cycle is taken on the third edge.
     @(negedge clk);
+    if (m_axi_bready) fail("BREADY high in the first cycle after reset");
     m_axi_bvalid = 1'b1;
     m_axi_bresp  = 2'b10;
+    @(negedge clk);
+    if (!m_axi_bready) fail("BREADY low in the second cycle after reset");
     @(negedge clk);
     m_axi_bvalid = 1'b0;
     repeat (4) @(negedge clk);
