@@ -2841,7 +2841,7 @@ reg        18    ``mdt_reg`` (Control Units, section 4)
 reg512     6     ``mdt_reg`` at 512 bins: reset_values, bins_max,
                  legal, pstrb, limits, random
 wr         9     ``mdt_wr`` (Control Units, section 4)
-lmodel     10    lane model (Lane Model Notes, section 2)
+lmodel     11    lane model (Lane Model Notes, section 2)
 lvm        6     ``mdt_lane`` against the lane model (Lane Model
                  Notes, section 3)
 dvself     11    models without the design (section 5)

@@ -35,9 +35,21 @@ Function                  Result
 ``lm_xsp``                spectrum product of one data job
 ``lm_fiv``                inverse transform, natural order
 ``lm_coded``              CODED correlation of one data job
-``lm_peak``               thresholds, echoes and the packed records
-``lm_channel``            the whole lane for one data job
+``lm_history_job``        history of one CODED data job (h' and t[n]),
+                          study only (section 6)
+``lm_nom_bound``          nomination bound Bn of a channel, study only
+``lm_xcorr``              exact correlation X[k] from a history, study only
+``lm_peak``               thresholds, echoes and the packed records, refined
+                          when given a history
+``lm_channel``            the whole lane for one data job, refined only when
+                          given an ``lm_refine_set`` with ``enable`` set
 ========================= =====================================================
+
+The exact refinement of CODED channels is modelled for study and is not
+built in the RTL. It is off unless a caller passes an ``lm_refine_set``
+with ``enable`` set, so ``lm_channel`` and ``lm_peak`` give by default the
+records of the present RTL, which the lane bench compares bit-exactly.
+Only the cases ``refine`` and ``study`` turn it on.
 
 The transform stages are evaluated on the N positions of one job. A stage
 with delay D returns the sum of positions i and i + D at position i and the
@@ -89,7 +101,18 @@ lowcount         N = 2,048, 400 shots, ambient 0.01 photons a bin and shot,
                  modes with 12 channels each, CODED ranges within 1/16 bin
                  on 99 % of echoes with float SNR >= 10
 snapshot         settings round trip through the snapshot bus
+refine           the refinement rules of section 6.1 on hand-made histories
+                 with a one-sample template, so X[k] = h'[k] and every
+                 expectation is worked by hand: an exact tie inside SEP that
+                 the streaming values rank the other way, a tie for the
+                 fourth place, a three-sample plateau, a table overflow at
+                 C = 4 with COVF, a lag more than Bn below the threshold,
+                 the exact threshold at g = F - 2, Bn with its gain and
+                 FIRST_PHOTON terms, and the history values
 ================ ==============================================================
+
+The bench also has the case ``study``, which is not part of ``make test``
+and is driven by ``make coded-study`` (section 6.2).
 
 The following table gives the figures measured by ``make test-lmodel`` at
 commit fc947cd. Every case passed.
@@ -247,3 +270,295 @@ The model evaluates a job alone. Effects that depend on neighbouring jobs
 (priming after reset or after a size change, the twiddle slot contention
 while a frame of the other parity drains) are outside it and are checked
 only by the lane bench and the unit benches.
+
+6 Study of exact CODED refinement
+=================================
+
+Revision 4 of the architecture moves every CODED selection from the
+streaming correlation to exact time-domain correlation values at a few
+nominated lags, so that exact and near ties are decided as the float
+model decides them. The RTL does not contain it. The lane model carries the
+refinement so that its constants (the history fraction bits F, the table
+size C and the nomination bound B_N) can be chosen before the RTL is
+written. This section gives the rules the model applies, how the study is
+run and its figures. The figures were measured with the model and driver
+of the commit that adds this section.
+
+6.1 Model of the refinement
+---------------------------
+
+The following table lists the constants of the refinement and their
+values in ``lm_refine_set``. Every one of them can be swept by the study.
+
+================ ===================== ==========================================
+Constant         Value                 Meaning
+================ ===================== ==========================================
+F                4 (``LM_HIST_F``)     extra fraction bits of the history
+C                8 (``LM_REFINE_CAP``) entries of the candidate table
+N_B              256, 256, 512, 512    size term of B_N at 256 to 2,048 points
+                 (``LM_NOMB_*``)
+G_B              22 (``LM_NOMB_GAIN``) gain term of B_N
+COVF             bit 6                 record flag of a channel whose candidate
+                 (``LM_RFLAG_COVF``)   table overflowed
+================ ===================== ==========================================
+
+**History.** A MULTI_EVENT bin holds 2^F times its 16-bit sample. A live
+FIRST_PHOTON bin holds the ideal value round(2^(4 + F) S ln(D / (D - h)))
+of ``lm_hist_ideal``, the clamp bin holds 65,535 2^F and a dead bin 0. The
+template history holds the committed template samples t[n] before
+normalization. ``lm_coates_hist`` (``dv/model/mdt_lane_model_hist.svh``)
+computes a table-based value at F = 4 that was written for a pile-up
+datapath which is not built. No RTL computes it, so it stands as the
+model's definition of the proposed history value. The case ``refine``
+holds it within 1 LSB of the ideal value at three points, and the study
+uses it only in the set ``table value``. Every F figure below uses the
+ideal value.
+
+**Exact correlation.** With L the template length::
+
+    X[k] = sum over n = 0 to L - 1 of t[n] h'[(k + n) mod N]
+
+The streaming sample c[k] approximates X[k] 2^(g - F), with g the
+channel's gain exponent.
+
+**Nomination bound.** In sample LSB::
+
+    Bn   = min(B_N + E, 131,071)
+    B_N  = N_B                              when H_x >= 1
+    B_N  = max(N_B, 2^(g - e_t + G_B))      when H_x = 0
+    E    = 0 in MULTI_EVENT, 2^max(0, g + r) in FIRST_PHOTON
+    r    = ceil((msb(3 W2) + 1) / 2)
+
+H_x is the number of forward halvings of the data job and e_t the template
+shift. E covers the rounding of the 16-bit FIRST_PHOTON samples that the
+transforms take, summed under the template.
+
+**Nomination and table.** A CODED channel without NOTPL and NOBG nominates
+lag k when the lag limit and the dead window of the Peak Detection
+Datasheet, section 3.5, pass and::
+
+    c[k] + Bn > T_seg(k)
+    k = 0,     or c[k] + 2 Bn >= c[k-1]
+    k = N - 1, or c[k] + 2 Bn >  c[k+1]
+
+Nominated lags enter a table of C entries in lag order. When a lag is
+nominated with the table full, the entry with the smallest c[k] of the
+C + 1 leaves (the later of equal ones), and COVF is set. Under the drop
+rule, which is the default, a lag that left takes no part in the
+decisions. Under the streaming rule (``keep_streaming``) it is decided on
+its streaming values scaled to the units of X.
+
+**Final selection.** For every entry X[k-1], X[k] and X[k+1] are computed.
+An entry is a candidate when X[k] 2^(g - F) > T_seg(k) without rounding,
+X[k] >= X[k-1] (or k = 0) and X[k] > X[k+1] (or k = N - 1). Separation and
+the four echoes then follow section 3.6 of the Peak Detection Datasheet
+over the whole table, with X in place of c.
+
+**Echo values.** With a = X[k-1], c0 = X[k] and b = X[k+1]::
+
+    u    = |b - a|
+    v    = 2 c0 - a - b
+    s    = max(0, msb(v) - 26)
+    q    = floor((256 (u >> s) + (v >> s)) / (2 (v >> s)))
+    amp  = sat18(floor(X[k] 2^(g - F)))
+
+The offset, range and SNR follow sections 3.7 and 3.8 with this q and amp.
+For 18-bit values s is 0, so the rule equals the streaming one.
+
+6.2 Running the study
+---------------------
+
+``make coded-study`` is not part of ``make check``. It builds the
+``lmodel`` and top-level benches, runs the 15 CODED top-level cases that
+write stimulus files (``coded_2048``, ``coded_512``, the five
+``coded_auto_`` cases and the eight ``coded_zs_`` cases) with seed 1 so
+that each leaves ``stim_<case>.txt`` and ``float_<case>.txt`` in the
+``top`` folder of the build, and then runs ``dv/model/coded_study.py``.
+Several of these cases fail their float check on the present RTL (known
+issue K8), so their verdicts are ignored. ``STUDY_CASES`` restricts the
+run to fewer cases. The driver can also be run by hand, with ``--runs``
+naming any folder that holds the two files of each case, and
+``--capacity`` runs only the sets of sections 6.4 and 6.5.
+
+For each case the driver rebuilds the histograms of every frame from the
+two files, writes a job file of refinement sets and channels, runs the
+bench case ``study`` on it and scores the records of each set with the
+float check ``mdt_float_model.py``. The bench passes every channel once
+through the transforms and then through ``lm_peak`` under each set. The
+statistics sets also compute X at every lag, to report the largest
+streaming error and any exact candidate that was not nominated. The run
+prints one line per case and set, a summary table and ``STUDY DONE``. A
+missing stimulus or frame file, a failed bench run or an unparsed float
+check prints ``STUDY FAILED`` and exits with status 1.
+
+The seed changes only the initial state and not the photon stimulus
+(Verification Plan, section 6.1), so the 15 cases give one stimulus each.
+``make chain-bound`` checks the rule for B_N against every AUTO plan.
+
+6.3 History fraction bits
+-------------------------
+
+The following table gives the float detections within 1/16 bin for each
+F, with every nominated lag refined (no capacity limit), measured by
+``make coded-study`` on the commit that adds this section. The streaming column is the
+present RTL and equals the float check of the top-level runs.
+
+======================== ========= ========= ========= ========= ========= ========= ========= =========
+Case                     Streaming F = 0     F = 1     F = 2     F = 3     F = 4     F = 5     F = 6
+======================== ========= ========= ========= ========= ========= ========= ========= =========
+coded_2048               201/215   215/215   215/215   215/215   215/215   215/215   215/215   215/215
+coded_512                270/281   281/281   281/281   281/281   281/281   281/281   281/281   281/281
+coded_auto_1024_multi    189/192   192/192   192/192   192/192   192/192   192/192   192/192   192/192
+coded_auto_256_multi     196/200   200/200   200/200   200/200   200/200   200/200   200/200   200/200
+coded_auto_1024_graded   191/192   192/192   192/192   192/192   192/192   192/192   192/192   192/192
+coded_zs_256_multi       225/226   226/226   226/226   226/226   226/226   226/226   226/226   226/226
+coded_zs_512_multi       179/181   181/181   181/181   181/181   181/181   181/181   181/181   181/181
+coded_zs_1024_multi      189/192   192/192   192/192   192/192   192/192   192/192   192/192   192/192
+coded_zs_2048_multi      190/192   192/192   192/192   192/192   192/192   192/192   192/192   192/192
+coded_auto_2048_first    182/185   183/185   185/185   184/185   185/185   184/185   184/185   185/185
+coded_auto_512_first     252/256   254/256   256/256   255/256   256/256   256/256   256/256   256/256
+coded_zs_256_first       52/52     52/52     52/52     52/52     52/52     52/52     52/52     52/52
+coded_zs_512_first       64/65     64/65     65/65     65/65     65/65     65/65     65/65     65/65
+coded_zs_1024_first      141/141   141/141   141/141   141/141   141/141   141/141   141/141   141/141
+coded_zs_2048_first      158/158   158/158   158/158   158/158   158/158   158/158   158/158   158/158
+======================== ========= ========= ========= ========= ========= ========= ========= =========
+
+Every MULTI_EVENT case reaches 100 % at every F, because its history is
+2^F times the samples. With the ideal value, F = 1 is the smallest F that
+keeps every FIRST_PHOTON case at 99 % or more. A table-based history value
+can only be held to about 1 LSB, so the study also moved every live
+FIRST_PHOTON value by -1, 0 or +1 LSB at random, with two seeds. The
+following table gives the lower count of the two seeds.
+
+======================== ============== ============== ==============
+Case                     F = 2, +-1 LSB F = 3, +-1 LSB F = 4, +-1 LSB
+======================== ============== ============== ==============
+coded_auto_2048_first    183/185        183/185        184/185
+coded_auto_512_first     250/256        254/256        255/256
+coded_zs_256_first       52/52          52/52          52/52
+coded_zs_512_first       65/65          65/65          65/65
+coded_zs_1024_first      139/141        141/141        141/141
+coded_zs_2048_first      158/158        158/158        158/158
+======================== ============== ============== ==============
+
+F = 4 is the smallest F that keeps every FIRST_PHOTON case at 99 % or
+more with the history value within 1 LSB of the ideal value.
+
+6.4 Nomination bound
+--------------------
+
+A single B_N a size at or above the statistical bound B of the Transforms
+Datasheet, section 7.1, cannot work. The largest B over the AUTO plans is
+224,803 LSB at 256 points and 226,470 LSB at 2,048 points. It belongs to a
+data job of a single event against a full-scale 256-chip template, which
+has no forward halving, and a bound of that size would nominate every
+lag. With at least one forward halving B is small, and without one it
+halves with every step of g - e_t. The following table gives the largest
+B of each group, from ``make chain-bound`` on the commit that adds this section, which fails
+when any plan lies above the B_N of section 6.1.
+
+======= ============ ===== ======================= ============
+N       Largest B,   N_B   Largest B, H_x = 0 and  Largest B,
+        H_x >= 1           2^(g - e_t + 22) <= N_B H_x = 0
+======= ============ ===== ======================= ============
+256     153.5 LSB    256   234.8 LSB               224,803 LSB
+512     229.0 LSB    256   240.0 LSB               226,138 LSB
+1,024   301.4 LSB    512   451.4 LSB               226,138 LSB
+2,048   452.7 LSB    512   452.5 LSB               226,470 LSB
+======= ============ ===== ======================= ============
+
+Plans with AUTO clear were not searched. Over the 864 CODED channels of
+the study at F = 4, the largest distance between a streaming sample and
+X 2^(g - F) was 86.0 LSB (Bn 1,024 LSB), and the largest fraction of the
+channel's Bn was 0.109, 41.7 of 384 LSB (``make coded-study``, statistics
+set). No exact candidate was left unnominated.
+
+6.5 Table size
+--------------
+
+The following table gives the nominations per channel over the 864 CODED
+channels at F = 4 (``make coded-study``, statistics sets), with B_N of
+section 6.1 and, for comparison, with Bn taken as the power of two at or
+above B of the channel's own plan.
+
+======================= ======= =============== ======
+Bound                   Largest 99th percentile Median
+======================= ======= =============== ======
+B_N of section 6.1      282     256             61
+channel's own plan      111     106             36
+======================= ======= =============== ======
+
+Most nominations are genuine sidelobes of the code above the threshold,
+so a tighter bound does not remove them, and no table that the cycle
+budget allows holds them all. The following table gives the detections
+within 1/16 bin at F = 4 for C = 8, 16 and 32 under the drop rule and
+under the streaming rule (``make coded-study``). Only the cases in which
+some C loses a detection are listed.
+
+======================== ======== ========= ======== ========= ======== =========
+Case                     C = 8,   C = 8,    C = 16,  C = 16,   C = 32,  C = 32,
+                         drop     streaming drop     streaming drop     streaming
+======================== ======== ========= ======== ========= ======== =========
+coded_2048               199/215  212/215   215/215  215/215   215/215  215/215
+coded_512                269/281  277/281   280/281  280/281   281/281  281/281
+coded_auto_1024_multi    130/192  191/192   186/192  192/192   192/192  192/192
+coded_auto_1024_graded   91/192   191/192   166/192  192/192   192/192  192/192
+coded_zs_1024_multi      178/192  191/192   192/192  192/192   192/192  192/192
+coded_zs_2048_multi      183/192  190/192   192/192  192/192   192/192  192/192
+coded_zs_512_multi       180/181  181/181   181/181  181/181   181/181  181/181
+coded_auto_256_multi     199/200  200/200   200/200  200/200   200/200  200/200
+coded_auto_512_first     156/256  253/256   221/256  255/256   256/256  256/256
+coded_zs_2048_first      157/158  158/158   158/158  158/158   158/158  158/158
+======================== ======== ========= ======== ========= ======== =========
+
+Under the drop rule C = 32 is the smallest power of two that keeps every
+case at 99 % or more. Under the streaming rule C = 16 does (worst
+``coded_auto_512_first`` at 255/256 and ``coded_auto_2048_first`` at
+184/185), and C = 8 does not. The drop rule also loses whole channels by
+its eviction order. A plateau of equal streaming values wider than C
+keeps its earliest C lags, while its only exact maximum can be its last
+lag, and then every echo of the channel is lost.
+
+6.6 Refinement cycles
+---------------------
+
+The cycle count assumes a correlator that reads one history word of 8
+samples a cycle, takes ceil((L + 9) / 8) words and 4 more cycles for each
+refined lag, and loses one cycle in eight words to the history write of
+the next channel, which the last channel of a frame does not see. The
+following table gives the worst case, worked from that rule and not
+measured, because no correlator is built. The budgets are those of
+revision 4 of the architecture.
+
+====== ================== ================== ================= ==================
+C      256 points         512 to 2,048       last channel at   last channel at
+       (budget 240)       points, L = 256    512 (budget 380)  2,048 (budget 650)
+====== ================== ================== ================= ==================
+8      329 (L = 249)      338                304               304
+16     640 (L = 241)      676                608               608
+====== ================== ================== ================= ==================
+
+Neither C meets the 256-point budget with the longest legal template, and
+C = 16 misses the last-channel budgets at 512 and 2,048 points with
+L = 256. With templates up to 64 samples, which is what every study case
+uses, C = 16 fits (244 cycles for the last channel at 512 points).
+
+6.7 Decisions for the next design step
+--------------------------------------
+
+The rule as first written (drop rule, C = 8) meets neither the accuracy
+target nor, with long templates, the cycle budget. The RTL of the
+refinement waits for these decisions:
+
+- Lags beyond the table. Either they are decided on their streaming
+  values with C = 16, or they are dropped with C = 32. With the drop rule
+  the eviction order must also change, so that a plateau wider than C
+  keeps its last lag.
+- Cycle budget for templates longer than 64 samples. Either the
+  refinement is bounded in time and the entries it does not reach are
+  decided on their streaming values, or the correlator is made wider. The
+  study has no case with a template longer than 64 samples, so the
+  accuracy of a time-bounded refinement is not measured.
+- The plan-dependent B_N of section 6.1, which the specification must
+  state, with a closed form or table for plans with AUTO clear, which no
+  check covers yet.

@@ -136,6 +136,8 @@ def template_jobs(log_n):
             fulls.add(tmax << shift)
     jobs = []
     for full in sorted(fulls):
+        shifts = tuple(e for e in range(fm.TPL_SHIFT_MAX + 1)
+                       if min(TPL_MAX, fm.LIM >> e) << e == full)
         totals = set(octaves(full, CHIPS * full, 2)) | {fm.LIM << h for h in range(9)
                                                         if full <= fm.LIM << h <= CHIPS * full}
         for total in sorted(totals):
@@ -144,13 +146,13 @@ def template_jobs(log_n):
             for peak in octaves(max(1, full >> exponent), top, 2):
                 power = min(full * total, total * total, peak * peak * 4.0 ** exponent) / (1 << log_n)
                 noise, power = fm.transform_noise(halving, log_n, False, power)
-                jobs.append((total, full, exponent, peak, noise, power))
+                jobs.append((total, full, exponent, peak, noise, power, shifts))
     return jobs
 
 
 def plan_bound(log_n, data, template, inverse_cache):
     total, h_x, noise_x, power_x = data
-    tpl_total, tpl_full, h_t, peak, noise_t, power_t = template
+    tpl_total, tpl_full, h_t, peak, noise_t, power_t = template[:6]
     product = total * min(tpl_total, peak << h_t)
     cross = min(total * tpl_full, fm.DATA_FULL * tpl_total)
     base = h_x + h_t
@@ -177,16 +179,63 @@ def plan_bound(log_n, data, template, inverse_cache):
     return fm.chain_bound(math.sqrt(noise_y / 2.0)), (h_x, h_t, shift, len(inverse))
 
 
+# The largest bound of the size, and the largest for each gain exponent
+# g = n + e_t - H_t - H_x - s - HI_n of the plan
 def worst_bound(log_n):
     inverse_cache = {}
     worst = (0.0, None, None, None)
+    by_gain = {}
     templates_of_size = template_jobs(log_n)
     for data in data_jobs(log_n):
         for template in templates_of_size:
             bound, plan = plan_bound(log_n, data, template, inverse_cache)
             if bound > worst[0]:
                 worst = (bound, plan, data, template)
-    return worst
+            h_x, h_t, shift, inverse = plan
+            for e_t in template[6]:
+                gain = log_n + e_t - h_t - h_x - shift - inverse
+                by_gain[gain] = max(by_gain.get(gain, 0.0), bound)
+    return worst + (by_gain,)
+
+
+# ----------------------------------------------------------------------------
+# Size term of the nomination bound (Lane Model Notes, section 6.1)
+# ----------------------------------------------------------------------------
+# B_N = NOMB_n for a data job that halves in the forward transform
+# (H_x >= 1), else max(NOMB_n, 2^(g - e_t + NOMB_GAIN)), must lie at or
+# above B of every plan. The refinement is a study and not built, so the
+# values are those of the lane model, LM_NOMB_* and LM_NOMB_GAIN.
+NOMB_STATED = {8: 256, 9: 256, 10: 512, 11: 512}
+NOMB_GAIN = 22
+
+
+def nomination_terms():
+    failed = False
+    for log_n in (8, 9, 10, 11):
+        floor = NOMB_STATED[log_n]
+        inverse_cache = {}
+        halved = 0.0
+        short = set()
+        unhalved = {}
+        for data in data_jobs(log_n):
+            for template in template_jobs(log_n):
+                bound, (h_x, h_t, shift, inverse) = plan_bound(log_n, data, template, inverse_cache)
+                if h_x > 0:
+                    halved = max(halved, bound)
+                    if bound > floor:
+                        short.add(("H_x", h_x))
+                    continue
+                exponent = log_n - h_t - shift - inverse
+                unhalved[exponent] = max(unhalved.get(exponent, 0.0), bound)
+                if exponent + NOMB_GAIN <= 17 and bound > max(floor, 2.0 ** (exponent + NOMB_GAIN)):
+                    short.add(("g - e_t", exponent))
+        failed |= bool(short)
+        low = max(b for g, b in unhalved.items() if 2 ** (g + NOMB_GAIN) <= floor)
+        print(f"{'PASS' if not short else 'FAIL'} N={1 << log_n:4d} B_N={floor}: largest B "
+              f"{halved:.1f} LSB with H_x >= 1, {low:.1f} LSB with H_x = 0 and "
+              f"2^(g - e_t + {NOMB_GAIN}) <= B_N, {max(unhalved.values()):.1f} LSB with H_x = 0, "
+              f"plans not covered: {sorted(short) or 'none'}")
+    return failed
 
 
 # Q_min exponents per size as the Transforms datasheet states them
@@ -196,7 +245,7 @@ QMIN_STATED = {8: 19, 9: 19, 10: 19, 11: 19}
 def grid_steps():
     failed = False
     for log_n in (8, 9, 10, 11):
-        bound, plan, data, template = worst_bound(log_n)
+        bound, plan, data, template, _ = worst_bound(log_n)
         q_min = 0
         while 2.0 ** (q_min - 1) <= bound:
             q_min += 1
@@ -223,7 +272,9 @@ def main():
           f"{max(r for _, r in results):.3f} of the bound")
     grid_failed = grid_steps()
     print(f"GRID STEP {'FAILED' if grid_failed else 'PASSED'}")
-    return 1 if failed or grid_failed else 0
+    nomination_failed = nomination_terms()
+    print(f"NOMINATION BOUND {'FAILED' if nomination_failed else 'PASSED'}")
+    return 1 if failed or grid_failed or nomination_failed else 0
 
 
 if __name__ == "__main__":

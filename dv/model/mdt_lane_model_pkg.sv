@@ -14,7 +14,11 @@
 //   lm_ffw / lm_xsp / lm_fiv  the three transform units on one job
 //   lm_coded(cfg, d, asat, tpl, plan)  CODED correlation of one data job
 //   lm_peak(cfg, info, weights, c, asat_any, chan, gain)  records (lm_peak_result)
-//   lm_channel(cfg, h, early, chan, tpl, accepted)  whole lane for one data job
+//   lm_history_job(cfg, h, early, tpl, rs)  lane history of a CODED data job
+//   lm_nom_bound(cfg, w2, gain, nomb)        nomination bound Bn of a channel
+//   lm_xcorr(hist, k)       exact correlation X[k] from the history
+//   lm_channel(cfg, h, early, chan, tpl, accepted, rs)  whole lane for one data job,
+//                           refined only when rs is given with enable set
 //
 // Code that also imports mdt_dv_pkg should call these with the package scope,
 // because both packages hold the shared localparams.
@@ -30,6 +34,21 @@ package mdt_lane_model_pkg;
   localparam real LM_PI = 3.14159265358979323846;
   localparam int LM_INV_FRAC = MDT_IFRAC_W;
   localparam int LM_INV_W = MDT_IDATA_W;
+
+  // --------------------------------------------------------------------------
+  // Exact refinement of CODED channels, a study the RTL does not build
+  // --------------------------------------------------------------------------
+  localparam int     LM_HIST_F      = 4;
+  localparam int     LM_HIST_W      = MDT_PIL_W + LM_HIST_F;
+  localparam int     LM_REFINE_CAP  = 8;
+  localparam longint LM_NOMB_256    = 256;
+  localparam longint LM_NOMB_512    = 256;
+  localparam longint LM_NOMB_1024   = 512;
+  localparam longint LM_NOMB_2048   = 512;
+  localparam int     LM_NOMB_GAIN   = 22;
+  localparam int     LM_RFLAG_COVF  = 6;
+
+  `include "mdt_lane_model_hist.svh"
 
   // ==========================================================================
   // Integer helpers
@@ -345,6 +364,7 @@ package mdt_lane_model_pkg;
     int        tshift;
     longint    tpk;
     lm_plan    plan;
+    longint    samples[];
   endclass
 
   class lm_peak_result;
@@ -357,6 +377,56 @@ package mdt_lane_model_pkg;
     lm_plan                 plan;
     int                     lags         [          $];
     bit                     asat;
+    bit                     refined;
+    bit                     covf;
+    longint                 bn;
+    int                     nominated;
+    int                     table_lags   [          $];
+  endclass
+
+
+  // Constants of the exact refinement. The refinement is off unless enable
+  // is set, so the CODED records are those of the present RTL. A
+  // bn_override of 0 or more replaces B_N of the channel, gain term included.
+  class lm_refine_set;
+    bit     enable;
+    int     frac;
+    int     cap;
+    longint nomb        [4];
+    int     nomb_gain;
+    longint bn_override;
+    longint unsigned perturb;
+    bit     keep_streaming;
+    bit     ideal;
+
+    function new();
+      enable         = 0;
+      frac           = LM_HIST_F;
+      cap            = LM_REFINE_CAP;
+      nomb_gain      = LM_NOMB_GAIN;
+      nomb[0]        = LM_NOMB_256;
+      nomb[1]        = LM_NOMB_512;
+      nomb[2]        = LM_NOMB_1024;
+      nomb[3]        = LM_NOMB_2048;
+      bn_override    = -1;
+      perturb        = 0;
+      keep_streaming = 0;
+      ideal          = 0;
+    endfunction
+  endclass
+
+  // History slot of one CODED data job and the template slot it uses
+  class lm_history;
+    longint h   [];
+    longint t   [];
+    int     frac;
+    int     cap;
+    longint nomb;
+    int     nomb_gain;
+    int     halvings;
+    int     tshift;
+    longint bn_override;
+    bit     keep_streaming;
   endclass
 
   // ==========================================================================
@@ -846,6 +916,8 @@ package mdt_lane_model_pkg;
     end
     tpl = new();
     tpl.weights = lm_template_weights(d);
+    tpl.samples = new[MDT_TPL_LEN];
+    foreach (tpl.samples[i]) tpl.samples[i] = (i < n) ? d[i] : 0;
     tpl.size_code = cfg.size_code;
     tpl.sfwd = cfg.sfwd;
     tpl.auto_scale = cfg.auto_scale;
@@ -917,6 +989,126 @@ package mdt_lane_model_pkg;
     return lm_fiv(cfg, z, plan.inv);
   endfunction
 
+
+  // ==========================================================================
+  // Exact refinement of CODED channels
+  // ==========================================================================
+  // Ideal history value of a live FIRST_PHOTON bin, 2^(4+F) S ln(D / e) rounded
+  // to the nearest, with D = e + h the armed shots before the bin
+  function automatic longint lm_hist_ideal(longint h, longint e, longint shots, int frac);
+    longint v, top;
+    v = lm_round_real((2.0 ** (4 + frac)) * real'(shots) * $ln(real'(e + h) / real'(e)));
+    top = (longint'(1) << (MDT_PIL_W + frac)) - 1;
+    return (v > top) ? top : v;
+  endfunction
+
+  function automatic longint unsigned lm_xorshift(ref longint unsigned state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  endfunction
+
+  // History of one data job. A live FIRST_PHOTON bin takes the proposed
+  // value of lm_coates_hist at F = LM_HIST_F and the ideal value at any other
+  // F or when asked. A nonzero perturb seed moves every live FIRST_PHOTON value by -1,
+  // 0 or +1 LSB at random.
+  function automatic lm_history lm_history_job(lm_cfg cfg, longint h[], int early, lm_template tpl,
+                                               lm_refine_set rs);
+    lm_history hist;
+    int n;
+    longint d, e, top;
+    bit is_dead;
+    longint unsigned state;
+
+    hist = new();
+    n = cfg.num_bins();
+    hist.frac = rs.frac;
+    hist.cap = rs.cap;
+    hist.nomb = rs.nomb[cfg.size_code];
+    hist.nomb_gain = rs.nomb_gain;
+    hist.halvings = 0;
+    hist.tshift = (tpl != null) ? tpl.tshift : 0;
+    hist.bn_override = rs.bn_override;
+    hist.keep_streaming = rs.keep_streaming;
+    hist.h = new[n];
+    hist.t = new[MDT_TPL_LEN];
+    foreach (hist.t[i]) hist.t[i] = (tpl != null && i < tpl.samples.size()) ? tpl.samples[i] : 0;
+    top = (longint'(1) << (MDT_PIL_W + rs.frac)) - 1;
+    state = rs.perturb;
+
+    d = cfg.shots - early;
+    is_dead = 0;
+    for (int k = 0; k < n; k++) begin
+      if (!cfg.first_photon) begin
+        hist.h[k] = (h[k] << 4) << rs.frac;
+        continue;
+      end
+      e = d - h[k];
+      if (is_dead) begin
+        hist.h[k] = 0;
+      end else if (h[k] > 0 && e <= 0) begin
+        hist.h[k] = longint'(65535) << rs.frac;
+        is_dead = 1;
+      end else if (h[k] == 0 && d <= 0) begin
+        hist.h[k] = 0;
+        is_dead = 1;
+      end else begin
+        if (rs.ideal || rs.frac != LM_HIST_F) hist.h[k] = lm_hist_ideal(h[k], e, cfg.shots, rs.frac);
+        else hist.h[k] = lm_coates_hist(h[k], e, cfg.shots);
+        if (state != 0) begin
+          hist.h[k] += longint'(lm_xorshift(state) % 3) - 1;
+          if (hist.h[k] < 0) hist.h[k] = 0;
+          if (hist.h[k] > top) hist.h[k] = top;
+        end
+        d = e;
+      end
+    end
+    return hist;
+  endfunction
+
+  // X[k] = sum over n < L of t[n] h'[(k + n) mod N]
+  function automatic longint lm_xcorr(lm_history hist, int k, int len);
+    longint x;
+    int n;
+    n = hist.h.size();
+    x = 0;
+    for (int i = 0; i < len && i < MDT_TPL_LEN; i++) x += hist.t[i] * hist.h[(k + i) % n];
+    return x;
+  endfunction
+
+  // Bn = min(B_N + E, 131,071) and E = 2^max(0, g + r) in FIRST_PHOTON
+  // frames. B_N is nomb when the data job halves in the forward transform
+  // (H_x >= 1), else max(nomb, 2^(g - e_t + nomb_gain)) with e_t the
+  // template shift.
+  function automatic longint lm_nom_bound(lm_cfg cfg, longint w2, int gain, longint nomb,
+                                          int nomb_gain = LM_NOMB_GAIN, int halvings = 0,
+                                          int tshift = 0);
+    int r, shift, exponent;
+    longint e, size_term, bn;
+    size_term = nomb;
+    exponent = gain - tshift + nomb_gain;
+    if (halvings > 0) size_term = nomb;
+    else if (exponent > 17) size_term = LM_DATA_MAX + 1;
+    else if (exponent >= 0 && (longint'(1) << exponent) > nomb) size_term = longint'(1) << exponent;
+    r = (lm_msb(3 * w2) + 2) / 2;
+    shift = gain + r;
+    if (shift < 0) shift = 0;
+    if (!cfg.first_photon) e = 0;
+    else if (shift > 17) e = LM_DATA_MAX + 1;
+    else e = longint'(1) << shift;
+    bn = size_term + e;
+    return (bn > LM_DATA_MAX) ? LM_DATA_MAX : bn;
+  endfunction
+
+  // X 2^(g - F) > T without rounding
+  function automatic bit lm_exact_above(longint x, int gain, int frac, longint thr);
+    int e;
+    e = gain - frac;
+    if (e >= 0) return lm_shift(x, e) > thr;
+    return x > lm_shift(thr, -e);
+  endfunction
+
   // ==========================================================================
   // mdt_pk
   // ==========================================================================
@@ -973,14 +1165,19 @@ package mdt_lane_model_pkg;
   endfunction
 
   // gain: the channel's exponent g in CODED mode; PULSE uses -CFG_FIR_SHIFT
+  // hist: the channel's history in CODED mode, null for the streaming
+  // decisions of sections 3.5 to 3.8 alone
   function automatic lm_peak_result lm_peak(lm_cfg cfg, lm_pil_result info, lm_weights w,
-                                            longint c[], bit asat_any, int chan, int gain = 0);
+                                            longint c[], bit asat_any, int chan, int gain = 0,
+                                            lm_history hist = null);
     lm_peak_result res;
-    int n, nb, win, wlen, seg, flags_ch, flags, k;
-    longint m, prod, r0, rs, fs, a, b, c0, u, v, q, offset, range, num, snr, den, floor_int;
+    int n, nb, win, wlen, seg, flags_ch, flags, k, drop, frac, s;
+    longint m, prod, r0, rs, fs, a, b, c0, u, v, q, offset, range, num, snr, den, floor_int, amp;
     int x, y;
     int cand[$];
     bit ok, is_edge;
+    longint xl[], xc[], xr[];
+    int streaming_lags[$];
 
     res = new();
     n = cfg.log2n();
@@ -1022,7 +1219,68 @@ package mdt_lane_model_pkg;
     // candidates after the lag limit and the dead window, then separation
     wlen = cfg.coded ? w.len : 16;
     win  = (wlen < 1) ? 1 : wlen;
-    if (!(info.nobg || cfg.notpl)) begin
+    res.refined = cfg.coded && hist != null && !(info.nobg || cfg.notpl);
+    res.covf = 0;
+    res.bn = 0;
+    res.nominated = 0;
+    frac = (hist != null) ? hist.frac : 0;
+    if (res.refined) begin
+      if (hist.bn_override >= 0) res.bn = lm_nom_bound(cfg, w.w2, res.gain_exp, hist.bn_override, -64);
+      else
+        res.bn = lm_nom_bound(cfg, w.w2, res.gain_exp, hist.nomb, hist.nomb_gain, hist.halvings,
+                              hist.tshift);
+
+      // nomination into the candidate table
+      for (k = 0; k < nb; k++) begin
+        seg = ((k + win - 1 < nb - 1) ? k + win - 1 : nb - 1) >> (n - 4);
+        if (k > nb - w.len) continue;
+        if (info.dead && k + win >= info.first_dead) continue;
+        if (c[k] + res.bn <= res.thr[seg]) continue;
+        if (k > 0 && c[k] + 2 * res.bn < c[k-1]) continue;
+        if (k < nb - 1 && c[k] + 2 * res.bn <= c[k+1]) continue;
+        res.nominated++;
+        res.table_lags.push_back(k);
+        if (res.table_lags.size() > hist.cap) begin
+          drop = 0;
+          foreach (res.table_lags[i]) if (c[res.table_lags[i]] <= c[res.table_lags[drop]]) drop = i;
+          if (hist.keep_streaming) streaming_lags.push_back(res.table_lags[drop]);
+          res.table_lags.delete(drop);
+          res.covf = 1;
+        end
+      end
+
+      // exact values and the final selection
+      xl = new[nb];
+      xc = new[nb];
+      xr = new[nb];
+      foreach (res.table_lags[i]) begin
+        k = res.table_lags[i];
+        xl[k] = lm_xcorr(hist, (k + nb - 1) % nb, w.len);
+        xc[k] = lm_xcorr(hist, k, w.len);
+        xr[k] = lm_xcorr(hist, (k + 1) % nb, w.len);
+        seg = ((k + win - 1 < nb - 1) ? k + win - 1 : nb - 1) >> (n - 4);
+        ok  = lm_exact_above(xc[k], res.gain_exp, frac, res.thr[seg]);
+        if (k > 0 && xc[k] < xl[k]) ok = 0;
+        if (k < nb - 1 && xc[k] <= xr[k]) ok = 0;
+        if (ok) cand.push_back(k);
+      end
+
+      // Study variant: lags beyond the table are decided on their streaming
+      // values, scaled to the units of X
+      foreach (streaming_lags[i]) begin
+        k = streaming_lags[i];
+        xl[k] = lm_shift(c[(k + nb - 1) % nb], frac - res.gain_exp);
+        xc[k] = lm_shift(c[k], frac - res.gain_exp);
+        xr[k] = lm_shift(c[(k + 1) % nb], frac - res.gain_exp);
+        seg = ((k + win - 1 < nb - 1) ? k + win - 1 : nb - 1) >> (n - 4);
+        ok  = c[k] > res.thr[seg];
+        if (k > 0 && c[k] < c[k-1]) ok = 0;
+        if (k < nb - 1 && c[k] <= c[k+1]) ok = 0;
+        if (ok) cand.push_back(k);
+      end
+      cand.sort();
+      lm_separate(xc, cand, cfg.pk_sep, res.lags);
+    end else if (!(info.nobg || cfg.notpl)) begin
       for (k = 0; k < nb; k++) begin
         seg = ((k + win - 1 < nb - 1) ? k + win - 1 : nb - 1) >> (n - 4);
         ok  = c[k] > res.thr[seg];
@@ -1034,31 +1292,43 @@ package mdt_lane_model_pkg;
       end
       lm_separate(c, cand, cfg.pk_sep, res.lags);
     end
+    if (res.covf) flags_ch |= 1 << LM_RFLAG_COVF;
 
     // records
     foreach (res.lags[i]) begin
       k = res.lags[i];
       seg = ((k + win - 1 < nb - 1) ? k + win - 1 : nb - 1) >> (n - 4);
       is_edge = (k == 0) || (k == nb - 1) || (!cfg.coded && k > nb - 16);
-      c0 = c[k];
+      if (res.refined) begin
+        c0  = xc[k];
+        amp = lm_sat18(lm_shift(c0, res.gain_exp - frac));
+      end else begin
+        c0  = c[k];
+        amp = c0;
+      end
       offset = 0;
       if (!is_edge) begin
-        a = c[k-1];
-        b = c[k+1];
+        a = res.refined ? xl[k] : c[k-1];
+        b = res.refined ? xr[k] : c[k+1];
         u = (b >= a) ? b - a : a - b;
         v = 2 * c0 - a - b;
-        q = (256 * u + v) / (2 * v);
+
+        // Refined values keep only the top 27 bits of v in the quotient, so
+        // the divider keeps its width. Streaming values never shift.
+        s = res.refined ? lm_msb(v) - 26 : 0;
+        if (s < 0) s = 0;
+        q = (256 * (u >> s) + (v >> s)) / (2 * (v >> s));
         offset = (b >= a) ? q : -q;
       end
       range = 256 * k + offset;
-      num   = 256 * c0 - res.mean;
+      num   = 256 * amp - res.mean;
       den   = (res.floor_value > res.sigma[seg]) ? res.floor_value : res.sigma[seg];
       if (num <= 0) snr = 0;
       else if (num >= 256 * den) snr = 65535;
       else snr = (256 * num) / den;
       flags = flags_ch | (is_edge ? (1 << MDT_RFLAG_EDGE) : 0);
       res.records.push_back(
-          lm_pack_record(MDT_REC_TYPE_ECHO, chan, i, flags, res.gain_exp, cfg.frame, snr, range, c0
+          lm_pack_record(MDT_REC_TYPE_ECHO, chan, i, flags, res.gain_exp, cfg.frame, snr, range, amp
           ));
     end
     if (res.lags.size() == 0)
@@ -1073,14 +1343,17 @@ package mdt_lane_model_pkg;
   // tpl is the lane's stored template (null before the first template job).
   // accepted is the channel's accepted count A; below 0 the histogram sum
   // stands for it.
+  // rs gives the refinement constants, null for those of mdt_defs.vh
   function automatic lm_peak_result lm_channel(lm_cfg cfg, longint h[], int early, int chan,
-                                               lm_template tpl, longint accepted = -1);
+                                               lm_template tpl, longint accepted = -1,
+                                               lm_refine_set rs = null);
     lm_pil_result info;
     lm_vec corr;
     lm_weights w;
     lm_plan plan;
     longint d[];
     lm_peak_result res;
+    lm_history hist;
 
     if (accepted < 0) begin
       accepted = 0;
@@ -1111,7 +1384,13 @@ package mdt_lane_model_pkg;
       w.len = 0;
       w.cmax = 0;
     end
-    res = lm_peak(cfg, info, w, corr.re, corr.any_asat(), chan, (plan != null) ? plan.gain : 0);
+    hist = null;
+    if (plan != null && rs != null && rs.enable && rs.frac >= 0) begin
+      hist = lm_history_job(cfg, h, early, tpl, rs);
+      hist.halvings = plan.fwd_exp;
+    end
+    res = lm_peak(cfg, info, w, corr.re, corr.any_asat(), chan, (plan != null) ? plan.gain : 0,
+                  hist);
     res.plan = plan;
     return res;
   endfunction

@@ -1534,6 +1534,393 @@ module tb_lane_model;
   // ==========================================================================
   // Case selection
   // ==========================================================================
+
+
+  // ==========================================================================
+  // Case refine: exact refinement rules on hand-made histories
+  // ==========================================================================
+  // A one-sample template (t[0] = 1, L = 1) makes X[k] = h'[k], and a gain
+  // of F makes the amplitude X itself. With zero background the thresholds
+  // are 0, so every expectation below follows from the values by hand.
+  function automatic lm_history unit_history(longint x[], int frac, int cap, longint nomb);
+    lm_history hist;
+    hist = new();
+    hist.h = x;
+    hist.t = new[MDT_TPL_LEN];
+    foreach (hist.t[i]) hist.t[i] = (i == 0);
+    hist.frac = frac;
+    hist.cap = cap;
+    hist.nomb = nomb;
+    hist.nomb_gain = -64;
+    hist.bn_override = -1;
+    return hist;
+  endfunction
+
+  task automatic expect_echo(lm_peak_result res, int index, int range, int amp, bit covf,
+                             string tag);
+    if (rec_field(res.records[index], 64, 19) != range)
+      fail($sformatf("%s: echo %0d range %0d, expected %0d", tag, index,
+                     rec_field(res.records[index], 64, 19), range));
+    if (rec_field(res.records[index], 96, 18) != amp)
+      fail($sformatf("%s: echo %0d amplitude %0d, expected %0d", tag, index,
+                     rec_field(res.records[index], 96, 18), amp));
+    if (rec_field(res.records[index], 12 + LM_RFLAG_COVF, 1) != covf)
+      fail($sformatf("%s: echo %0d COVF %0d, expected %0d", tag, index,
+                     rec_field(res.records[index], 12 + LM_RFLAG_COVF, 1), covf));
+  endtask
+
+  task automatic case_refine();
+    lm_cfg cfg;
+    lm_pil_result info;
+    lm_weights w;
+    lm_peak_result res;
+    lm_history hist;
+    lm_refine_set rs;
+    longint c[], x[];
+    int lags[$];
+    int frac;
+
+    frac = 4;
+    cfg = make_cfg(0, 1, 0, 400);
+    cfg.pk_sep = 4;
+    cfg.pk_k = 0;
+    cfg.pk_min = 0;
+    w = new();
+    w.w1 = 1;
+    w.w2 = 1;
+    w.len = 1;
+    w.cmax = 1;
+    info = flat_info(0, 400);
+    c = new[256];
+    x = new[256];
+
+    // exact tie inside SEP: the chain ranks lag 102 higher, the exact values
+    // tie and the later one goes; a = 20, b = 30 give q = 26
+    foreach (c[k]) c[k] = -100;
+    foreach (x[k]) x[k] = 0;
+    x[99] = 20;
+    x[100] = 50;
+    x[101] = 30;
+    x[102] = 50;
+    c[99] = 20;
+    c[100] = 49;
+    c[101] = 30;
+    c[102] = 51;
+    res = lm_peak(cfg, info, w, c, 0, 0, frac);
+    lags = '{102};
+    expect_lags(res, lags, "tie, streaming");
+    hist = unit_history(x, frac, 8, 4);
+    res = lm_peak(cfg, info, w, c, 0, 0, frac, hist);
+    lags = '{100};
+    expect_lags(res, lags, "tie, exact");
+    expect_echo(res, 0, 100 * 256 + 26, 50, 0, "tie, exact");
+    if (res.nominated != 2) fail($sformatf("tie: %0d nominated, expected 2", res.nominated));
+
+    // tie for the fourth place: 300, 250 and 200 lead, and of the equal
+    // 100 at lags 100 and 140 the nearer is kept
+    foreach (c[k]) c[k] = -100;
+    foreach (x[k]) x[k] = 0;
+    x[20] = 300;
+    x[60] = 200;
+    x[100] = 100;
+    x[140] = 100;
+    x[180] = 250;
+    foreach (c[k]) c[k] = (x[k] == 0) ? -100 : x[k];
+    c[100] = 99;
+    c[140] = 101;
+    res = lm_peak(cfg, info, w, c, 0, 0, frac);
+    lags = '{20, 60, 140, 180};
+    expect_lags(res, lags, "fourth place, streaming");
+    res = lm_peak(cfg, info, w, c, 0, 0, frac, unit_history(x, frac, 8, 4));
+    lags = '{20, 60, 100, 180};
+    expect_lags(res, lags, "fourth place, exact");
+    expect_echo(res, 2, 100 * 256, 100, 0, "fourth place, exact");
+
+    // plateau of three equal values: only its last sample is a candidate,
+    // and a = c0 = 80, b = 10 give q = 128 toward the earlier side
+    foreach (c[k]) c[k] = -100;
+    foreach (x[k]) x[k] = 0;
+    x[49] = 10;
+    x[50] = 80;
+    x[51] = 80;
+    x[52] = 80;
+    x[53] = 10;
+    foreach (c[k]) c[k] = (x[k] == 0) ? -100 : x[k];
+    c[50] = 81;
+    c[52] = 79;
+    res = lm_peak(cfg, info, w, c, 0, 0, frac);
+    lags = '{50};
+    expect_lags(res, lags, "plateau, streaming");
+    res = lm_peak(cfg, info, w, c, 0, 0, frac, unit_history(x, frac, 8, 4));
+    lags = '{52};
+    expect_lags(res, lags, "plateau, exact");
+    expect_echo(res, 0, 52 * 256 - 128, 80, 0, "plateau, exact");
+    if (res.nominated != 3) fail($sformatf("plateau: %0d nominated, expected 3", res.nominated));
+
+    // table overflow at C = 4: of the equal smallest streaming values at
+    // lags 60 and 90 the later leaves, and every record carries COVF
+    foreach (c[k]) c[k] = -100;
+    foreach (x[k]) x[k] = 0;
+    x[30] = 40;
+    x[60] = 10;
+    x[90] = 10;
+    x[120] = 50;
+    x[150] = 60;
+    foreach (c[k]) c[k] = (x[k] == 0) ? -100 : x[k];
+    res = lm_peak(cfg, info, w, c, 0, 0, frac, unit_history(x, frac, 4, 4));
+    lags = '{30, 60, 120, 150};
+    expect_lags(res, lags, "overflow");
+    if (!res.covf || res.nominated != 5) fail("overflow: COVF or nomination count");
+    for (int i = 0; i < 4; i++) expect_echo(res, i, lags[i] * 256, x[lags[i]], 1, "overflow");
+    res = lm_peak(cfg, info, w, c, 0, 0, frac, unit_history(x, frac, 5, 4));
+    if (res.covf) fail("five nominations in a table of five set COVF");
+
+    // nomination bound: a lag more than Bn below the threshold is not
+    // nominated, one within Bn is, and the exact value then decides
+    foreach (c[k]) c[k] = -100;
+    foreach (x[k]) x[k] = 0;
+    x[40] = 3;
+    x[80] = 3;
+    c[40] = -4;
+    c[80] = -3;
+    res = lm_peak(cfg, info, w, c, 0, 0, frac, unit_history(x, frac, 8, 4));
+    lags = '{80};
+    expect_lags(res, lags, "bound");
+
+    // exact threshold: the floor makes T = 64 at g = F - 2, and
+    // X 2^(g - F) > T then needs X > 256
+    cfg.pk_min = 1;
+    foreach (c[k]) c[k] = -100;
+    foreach (x[k]) x[k] = 0;
+    x[40] = 256;
+    x[80] = 257;
+    c[40] = 64;
+    c[80] = 64;
+    res = lm_peak(cfg, info, w, c, 0, 0, frac - 2, unit_history(x, frac, 8, 4));
+    lags = '{80};
+    expect_lags(res, lags, "exact threshold");
+    expect_echo(res, 0, 80 * 256, 64, 0, "exact threshold");
+    cfg.pk_min = 0;
+
+    // nomination bound of a channel: 3 W2 = 3,000 gives r = 6
+    // and without forward halving the term 2^(g - e_t + 22) takes over from
+    // B_N = 256 above g - e_t = -14
+    cfg.first_photon = 1;
+    if (lm_nom_bound(cfg, 1000, -13, 256, 22, 0, 2) != 257) fail("Bn at g = -13");
+    if (lm_nom_bound(cfg, 1000, -12, 256, 22, 0, 2) != 257) fail("Bn at g = -12");
+    if (lm_nom_bound(cfg, 1000, -10, 256, 22, 0, 2) != 1024 + 1) fail("Bn at g = -10");
+    if (lm_nom_bound(cfg, 1000, -5, 256, 22, 0, 2) != 32768 + 2) fail("Bn at g = -5");
+    if (lm_nom_bound(cfg, 1000, -3, 256, 22, 0, 2) != 131071) fail("Bn saturation");
+    if (lm_nom_bound(cfg, 1000, -3, 256, 22, 0, 16) != 256 + 8) fail("Bn with e_t = 16");
+    cfg.first_photon = 0;
+    if (lm_nom_bound(cfg, 1000, -10, 256, 22, 0, 2) != 1024) fail("Bn in MULTI_EVENT");
+    if (lm_nom_bound(cfg, 1000, -3, 256, 22, 1, 2) != 256) fail("Bn with a forward halving");
+
+    // history values: 5 photons at D = 3,990, 3,985 and 3,980 of 4,000 shots
+    // are 80.25, 80.35 and 80.45 counts, 80 each on 16 bits
+    if (lm_hist_ideal(5, 3985, 4000, 4) != 1284 || lm_hist_ideal(5, 3980, 4000, 4) != 1286 ||
+        lm_hist_ideal(5, 3975, 4000, 4) != 1287)
+      fail("ideal history values");
+    if (lm_coates_hist(5, 3985, 4000) - 1284 > 1 || lm_coates_hist(5, 3985, 4000) - 1284 < -1 ||
+        lm_coates_hist(5, 3980, 4000) - 1286 > 1 || lm_coates_hist(5, 3980, 4000) - 1286 < -1 ||
+        lm_coates_hist(5, 3975, 4000) - 1287 > 1 || lm_coates_hist(5, 3975, 4000) - 1287 < -1)
+      fail("table-based history values beyond 1 LSB of the ideal values");
+    rs = new();
+    rs.frac = 4;
+    cfg.first_photon = 0;
+    begin
+      longint h[];
+      lm_history mh;
+      h = new[256];
+      foreach (h[k]) h[k] = k % 7;
+      mh = lm_history_job(cfg, h, 0, null, rs);
+      foreach (h[k]) if (mh.h[k] != h[k] * 256) fail("MULTI_EVENT history is not 2^F times the sample");
+    end
+    $display("REFINE directed cases passed");
+  endtask
+
+  // ==========================================================================
+  // Case study: refinement constants on the channels of a job file
+  // ==========================================================================
+  // The job file holds refinement sets and frames (written by coded_study.py
+  // from the stimulus of the top-level cases). Every channel gives its
+  // records under every set, and the statistics set adds the exact
+  // correlation at every lag.
+  typedef struct {
+    int     id;
+    bit     refine;
+    bit     per_channel;
+    bit     stats;
+    lm_refine_set rs;
+  } study_set_t;
+
+  task automatic study_stats(int fo, int id, int frame, int chan, lm_cfg cfg, lm_pil_result info,
+                             lm_template tpl, longint c[], lm_peak_result res, lm_history hist);
+    int nb, n, win, seg, exact, missing;
+    longint x[];
+    real worst, err;
+    bit nominated, candidate;
+    nb = cfg.num_bins();
+    n = cfg.log2n();
+    win = (tpl.weights.len < 1) ? 1 : tpl.weights.len;
+    x = new[nb];
+    foreach (x[k]) x[k] = lm_xcorr(hist, k, tpl.weights.len);
+    worst = 0.0;
+    foreach (x[k]) begin
+      err = real'(c[k]) - real'(x[k]) * (2.0 ** (res.gain_exp - hist.frac));
+      if (err < 0.0) err = -err;
+      if (err > worst) worst = err;
+    end
+    exact = 0;
+    missing = 0;
+    for (int k = 0; k < nb; k++) begin
+      if (k > nb - tpl.weights.len) continue;
+      if (info.dead && k + win >= info.first_dead) continue;
+      seg = ((k + win - 1 < nb - 1) ? k + win - 1 : nb - 1) >> (n - 4);
+      candidate = lm_exact_above(x[k], res.gain_exp, hist.frac, res.thr[seg]) &&
+          (k == 0 || x[k] >= x[k-1]) && (k == nb - 1 || x[k] > x[k+1]);
+      nominated = (c[k] + res.bn > res.thr[seg]) && (k == 0 || c[k] + 2 * res.bn >= c[k-1]) &&
+          (k == nb - 1 || c[k] + 2 * res.bn > c[k+1]);
+      exact += candidate;
+      if (candidate && !nominated) begin
+        missing++;
+        $fdisplay(fo, "UNNOMINATED %0d %0d %0d %0d c %0d X %0d Bn %0d", id, frame, chan, k, c[k],
+                  x[k], res.bn);
+      end
+    end
+    $fdisplay(fo, "ERR %0d %0d %0d %0d %.3f %0d %0d %0d", id, frame, chan, res.gain_exp, worst,
+              res.bn, exact, missing);
+    $fwrite(fo, "TAB %0d %0d %0d %0d %0d", id, frame, chan, cfg.pk_sep, res.table_lags.size());
+    foreach (res.table_lags[i]) begin
+      int k;
+      k = res.table_lags[i];
+      seg = ((k + win - 1 < nb - 1) ? k + win - 1 : nb - 1) >> (n - 4);
+      $fwrite(fo, " %0d:%0d:%0d:%0d", k, c[k], lm_shift(x[k], res.gain_exp - hist.frac), res.thr[seg]);
+    end
+    $fwrite(fo, "\n");
+  endtask
+
+  task automatic case_study();
+    string in_path, out_path, word;
+    int fi, fo, code, frames_done, channels_done;
+    study_set_t sets[$];
+    lm_cfg cfg;
+    longint t[];
+    bit have_tpl;
+
+    if (!$value$plusargs("study_in=%s", in_path)) fail("study needs +study_in=<job file>");
+    if (!$value$plusargs("study_out=%s", out_path)) fail("study needs +study_out=<result file>");
+    fi = $fopen(in_path, "r");
+    if (fi == 0) fail($sformatf("cannot open %s", in_path));
+    fo = $fopen(out_path, "w");
+    if (fo == 0) fail($sformatf("cannot open %s", out_path));
+    t = new[MDT_TPL_LEN];
+    have_tpl = 0;
+    frames_done = 0;
+    channels_done = 0;
+
+    while ($fscanf(fi, "%s", word) == 1) begin
+      if (word == "SET") begin
+        study_set_t set;
+        int frac, cap, mode;
+        longint unsigned seed;
+        set.rs = new();
+        code = $fscanf(fi, "%d %d %d %d %d %d %d %d %d %d", set.id, frac, cap, set.rs.nomb[0],
+                       set.rs.nomb[1], set.rs.nomb[2], set.rs.nomb[3], set.rs.nomb_gain, seed,
+                       mode);
+        if (code != 10) fail("unparsed SET line");
+        set.rs.enable = (frac >= 0);
+        set.rs.frac = frac;
+        set.rs.cap = cap;
+        set.rs.perturb = seed;
+        set.refine = (frac >= 0);
+        set.per_channel = (mode & 1) != 0;
+        set.stats = (mode & 2) != 0;
+        set.rs.keep_streaming = (mode & 4) != 0;
+        set.rs.ideal = (mode & 8) == 0;
+        sets.push_back(set);
+      end else if (word == "FRAME") begin
+        int frame, size_code, mode, shots, pkk, pksep, pkmin, auto_scale, sfwd, sinv, xshift;
+        int fshift;
+        code = $fscanf(fi, "%d %d %d %d %d %d %d %d %d %d %d %d", frame, size_code, mode, shots,
+                       pkk, pksep, pkmin, auto_scale, sfwd, sinv, xshift, fshift);
+        if (code != 12) fail("unparsed FRAME line");
+        cfg = new();
+        cfg.frame = frame;
+        cfg.size_code = size_code;
+        cfg.coded = mode[MDT_MODE_CODED];
+        cfg.first_photon = mode[MDT_MODE_FIRST];
+        cfg.dither = mode[MDT_MODE_DITHER];
+        cfg.shots = shots;
+        cfg.pk_k = pkk;
+        cfg.pk_sep = pksep;
+        cfg.pk_min = pkmin;
+        cfg.auto_scale = auto_scale[0];
+        cfg.sfwd = sfwd;
+        cfg.sinv = sinv;
+        cfg.xshift = xshift;
+        cfg.fshift = fshift;
+        foreach (cfg.coef[j]) if ($fscanf(fi, "%d", cfg.coef[j]) != 1) fail("unparsed coefficient");
+        frames_done++;
+      end else if (word == "TPL") begin
+        foreach (t[i]) if ($fscanf(fi, "%d", t[i]) != 1) fail("unparsed template");
+        have_tpl = 1;
+      end else if (word == "CH") begin
+        int chan, early, nb;
+        longint accepted, bn_chan;
+        longint h[];
+        lm_pil_result info;
+        lm_template tpl;
+        lm_plan plan;
+        lm_vec corr;
+        lm_peak_result res;
+        lm_history hist;
+        code = $fscanf(fi, "%d %d %d %d", chan, early, accepted, bn_chan);
+        if (code != 4) fail("unparsed CH line");
+        nb = cfg.num_bins();
+        h = new[nb];
+        foreach (h[k]) if ($fscanf(fi, "%d", h[k]) != 1) fail("unparsed histogram");
+        channels_done++;
+        if (!cfg.coded) begin
+          res = lm_channel(cfg, h, early, chan, null, accepted);
+          foreach (sets[i])
+          foreach (res.records[r])
+          $fdisplay(fo, "REC %0d %0d %0d %032h", sets[i].id, cfg.frame, chan, res.records[r]);
+          continue;
+        end
+        if (!have_tpl) fail("CODED channel before any template");
+
+        // transforms once, then every set
+        tpl  = lm_template_job(cfg, t);
+        info = lm_pil(cfg, h, early, chan, 0);
+        plan = lm_data_plan(cfg, lm_data_bound(cfg, accepted, early), tpl);
+        corr = lm_coded(cfg, info.c, info.asat, tpl, plan);
+        foreach (sets[i]) begin
+          hist = null;
+          if (sets[i].refine) begin
+            sets[i].rs.bn_override = sets[i].per_channel ? bn_chan : -1;
+            hist = lm_history_job(cfg, h, early, tpl, sets[i].rs);
+            hist.halvings = plan.fwd_exp;
+          end
+          res = lm_peak(cfg, info, tpl.weights, corr.re, corr.any_asat(), chan, plan.gain, hist);
+          foreach (res.records[r])
+          $fdisplay(fo, "REC %0d %0d %0d %032h", sets[i].id, cfg.frame, chan, res.records[r]);
+          if (hist != null)
+            $fdisplay(fo, "NOM %0d %0d %0d %0d %0d %0d %0d %0d", sets[i].id, cfg.frame, chan,
+                      res.nominated, res.covf, res.bn, plan.gain, tpl.weights.len);
+          if (hist != null && sets[i].stats)
+            study_stats(fo, sets[i].id, cfg.frame, chan, cfg, info, tpl, corr.re, res, hist);
+        end
+      end else begin
+        fail($sformatf("unknown job file word %s", word));
+      end
+    end
+    $fclose(fi);
+    $fclose(fo);
+    $display("STUDY %0d sets, %0d frames, %0d channels", sets.size(), frames_done, channels_done);
+    if (channels_done == 0) fail("study job file without channels");
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "coates";
@@ -1549,6 +1936,8 @@ module tb_lane_model;
       "peak_coded": case_peak_float(1);
       "lowcount": case_lowcount();
       "snapshot": case_snapshot();
+      "refine": case_refine();
+      "study": case_study();
       default: fail($sformatf("unknown case %s", test));
     endcase
     if (errors == 0) $display("TEST PASSED");

@@ -7,9 +7,10 @@ lmodel_TOP    := tb_lane_model
 lmodel_SRCS   := dv/model/mdt_lane_model_pkg.sv dv/model/tb_lane_model.sv
 # The bench's large tasks compile for many minutes at -O1
 lmodel_FLAGS  := -CFLAGS -O0 -DMDT_DV_ROOT=\"$(CURDIR)\"
+lmodel_DEPS   := dv/model/mdt_lane_model_hist.svh
 
 TESTS += lmodel.coates lmodel.pil lmodel.fir lmodel.ffw lmodel.sqnr lmodel.peak_rules \
-         lmodel.peak_pulse lmodel.peak_coded lmodel.lowcount lmodel.snapshot
+         lmodel.peak_pulse lmodel.peak_coded lmodel.lowcount lmodel.snapshot lmodel.refine
 
 # The peak and transform units are split into several files
 LANE_RTL := rtl/mdt_pil_tab.v rtl/mdt_pil_bg.v rtl/mdt_pil.v rtl/mdt_fir.v \
@@ -24,6 +25,7 @@ lvm_TOP    := tb_lane_vs_model
 lvm_SRCS   := $(COMMON_RTL) $(LANE_RTL) $(LANE_CHK) dv/model/mdt_lane_model_pkg.sv \
               dv/model/tb_lane_vs_model.sv
 lvm_FLAGS  := -CFLAGS -O0
+lvm_DEPS   := dv/model/mdt_lane_model_hist.svh
 
 TESTS += lvm.pulse lvm.coded lvm.mixed lvm.auto lvm.random lvm.select
 
@@ -31,3 +33,20 @@ TESTS += lvm.pulse lvm.coded lvm.mixed lvm.auto lvm.random lvm.select
 .PHONY: chain-bound
 chain-bound:
 	@cd dv/model && python3 chain_bound.py
+
+# Study of the exact refinement of CODED channels, outside CI. The CODED
+# top-level cases run first and leave their stimulus and frame files in
+# $(BUILD)/top. Some of them fail their float check on the present RTL, so
+# their verdicts are ignored and only the files are read.
+CODED_STUDY_CASES := coded_2048 coded_512 coded_auto_2048_first coded_auto_1024_multi \
+                     coded_auto_512_first coded_auto_256_multi coded_auto_1024_graded \
+                     coded_zs_256_multi coded_zs_256_first coded_zs_512_multi coded_zs_512_first \
+                     coded_zs_1024_multi coded_zs_1024_first coded_zs_2048_multi coded_zs_2048_first
+STUDY_CASES ?= $(CODED_STUDY_CASES)
+
+.PHONY: coded-study
+coded-study: bench-lmodel
+	-+@$(MAKE) --no-print-directory -k SEEDS=1 EXTRA_SEED_CASES= $(addprefix case-top.,$(STUDY_CASES))
+	@cd dv/model && python3 coded_study.py --runs $(abspath $(BUILD))/top \
+	  --bench $(abspath $(BUILD))/lmodel/Vtb_lane_model --work $(abspath $(BUILD))/coded_study \
+	  --cases $(STUDY_CASES)
