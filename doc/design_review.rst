@@ -263,6 +263,18 @@ CR-25 A CODED frame with one enabled channel fed    data         The feeder of a
       lane had no flush behind it, so lane 1 stored              amount of such a frame is that flush        ``top.tpl_one_channel_b`` (fail before the fix)
       a template spectrum formed with the next
       job's settings
+CR-26 The reset of every unit came from the         layout       Each unit has a local reset stage that      make pnr of mdt_tdc, mdt_hst and mdt_wr (Layout, section 6),
+      synchronizer and reached every flop of the                 asserts with the synchronized reset,        top.reset_port_* and top.reset_* cases, unit benches with the
+      unit, so mdt_tdc and mdt_hst missed recovery               releases on the next edge and drives the    release one edge later
+      by 0.143 ns and 1.051 ns                                   unit's own flops
+CR-27 hst_drained was combinational from the FIFO   layout       The drain status is a register. The last    make pnr of mdt_hst, the hst cases, a_start_drained of
+      heads, so the unit's layout had a path from                event of a frame enters its FIFO three      mdt_hst_chk, every top-level case
+      tdc_hst_data to hst_drained with 2.25 ns left              cycles before the scheduler sees the frame
+      by the port budgets (-2.03 ns after the clock              closed, so the delay never shows a drained
+      tree of its third run)                                     tag with an event left
+CR-28 A RUN written during the reset sweep left one status       A RUN taken in the sweep is held in mdt_reg top.reset_port_apb (failed before the fix)
+      read of STATUS after the sweep with neither                and shown as RUNNING until the scheduler
+      SWEEP nor RUNNING set                                      runs
 ===== ============================================= ============ =========================================== ==============================================================
 
 6 Findings of Revision 3
@@ -309,4 +321,46 @@ R3-5  With 16 events queued, or with the buffer     extra frame  A STOP seen on 
       STOP at a fixed offset stops the frame in one              the ports is stated item by item            ``top.ports_lock_discard``, ``top.ports_lfsr``,
       case and not in the other                                  (Interface Specification, section 6.3)      ``top.meet_prepare_first``, ``top.meet_prepare_next``,
                                                                                                              ``sch.random``, ``make formal-sch``
+===== ============================================= ============ =========================================== ==============================================================
+
+
+7 Findings of Revision 4
+========================
+
+Revision 4 moves CODED selection to exact correlation values at nominated
+lags. A first draft refined only the decisions that the streaming pass
+left open, held the threshold bank until the refined records left and
+stored 16-bit corrected values, and was reviewed against the
+requirements. The refinement is not built, and its constants were studied
+with the lane model first (Lane Model Notes, section 6).
+
+The following table lists the findings of the revision.
+
+===== ============================================= ============ =========================================== ==============================================================
+Id    Failing case                                  Severity     Fix                                         Test or run
+===== ============================================= ============ =========================================== ==============================================================
+R4-1  512 points, CODED, eight channels a lane back data         At the channel end the refinement and       None yet. The RTL is not built, and this scheduling fault of
+      to back and a refinement of 360 cycles. The   corrupted    record stages copy what they need from the  the RTL cannot be shown by a model case. It needs back-to-back
+      threshold bank of channel c is released only               threshold bank into their own registers,    CODED channels at 256 and 512 points with the longest
+      about 48 cycles before channel c + 2 needs                 and the bank and the weight queue are       refinement, every record against the model, and the
+      it, and the weight set of channel c + 4                    released on the present schedule. Every     queue-depth assertions
+      overflows the two-entry queue, so every later              queue depth carries an assertion
+      channel uses another channel's thresholds and
+      weights until reset. The overflow starts once
+      a refinement passes about N - 160 cycles
+R4-2  coded_zs_1024_multi, frame 0, channel 14, SEP missed       The candidate table holds every possible    The RTL is not built. ``lmodel.refine`` covers the rules (a
+      4. Exact c[479] = c[480], the chain makes 479 target       maximum, remover and reported echo under    tie inside SEP, a tie for the fourth place, a plateau, a table
+      the maximum and 483 survives as the fourth                 the nomination bound, survivors below the   overflow, the bound). In ``make coded-study``
+      echo. Refining only 479 and 480 makes 480 the              fourth included, and the rules run again    coded_zs_1024_multi reaches 192 of 192 at every F (Lane Model
+      maximum, which would remove 483, but that                  over the whole table on exact values        Notes, section 6.3). The directed and cascade cases wait for
+      comparison was never open in the streaming                                                             the RTL
+      pass, and the float fourth echo was a fifth
+      streaming survivor that was not kept
+R4-3  FIRST_PHOTON, 4,000 shots, 5 photons a bin at missed       The history carries F extra fraction bits   The RTL is not built. The F figures of ``make coded-study``
+      D of 3,990, 3,985 and 3,980. Float64 gives    target       taken before the final rounding, with F     (Lane Model Notes, section 6.3) give F = 4 with the history
+      80.25, 80.35 and 80.45 LSB and the 16-bit                  chosen with the lane model on the           value within 1 LSB, and ``lmodel.refine`` checks the history
+      corrected value is 80 for each, so rivals                  FIRST_PHOTON stimulus as the smallest that  values of this case
+      with equal raw counts tie exactly in a 16-bit              reaches 99 % in every case
+      history while float64 ranks the farther one
+      higher. coded_zs_512_first fails on one
 ===== ============================================= ============ =========================================== ==============================================================
