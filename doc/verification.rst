@@ -1958,7 +1958,8 @@ Case               Result   Wall   Note
 ================== ======== ====== ===========================================
 reset_port_apb     fail     --     a RUN written in the sweep: STATUS 0 on a
                                    read ending on edge 1,029, RUNNING low with
-                                   SWEEP already low (below). Every other point
+                                   SWEEP already low (below), passes since
+                                   the fix of ``mdt_reg``. Every other point
                                    as specified
 reset_port_tdc     pass     44 s   first fire on edge 1,035 for RUN on edge
                                    400, CH_RATE[0] 0 and CH_RATE[1] 1
@@ -1988,8 +1989,12 @@ which section 10.4 of the Interface Specification puts 3 edges after it,
 and the read when idle did. The first form of the case expected the count
 in that read as well and failed there, which was an error of the bench.
 
-reset_port_apb disagrees with the Interface Specification, section 3, in
-one point. With a RUN written on edge 400, a STATUS read ending on edge
+reset_port_apb disagreed with the Interface Specification, section 3, in
+one point, which was a fault of the RTL and not new with the reset stages.
+``mdt_reg`` now holds a RUN taken in the sweep and shows it as RUNNING until
+the scheduler runs (Design Review, CR-28), and the case passes with seed 1
+on commit 893cdf0 (``make run-top.reset_port_apb``). Before the fix the
+case showed the following. With a RUN written on edge 400, a STATUS read ending on edge
 1,028 returns 0x2 (SWEEP alone) and one ending on edge 1,029 returns 0, so
 at least one read after the sweep shows neither the sweep nor the run,
 where the specification has RUNNING rise when the sweep ends. A STOP
