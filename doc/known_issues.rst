@@ -38,18 +38,23 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       target in its sixth run (commit c79f218), with the flop-input class of its inputs
       and a 0.6 ns hold margin, after its fourth run (commit 6a198d8) had
       missed setup by 0.144 ns and hold by 0.339 ns. ``mdt_xsp`` meets every target in its second
-      run (commit ff43497, 0.4 ns hold margin). ``mdt_tdc`` and ``mdt_hst`` are listed after two
-      missed runs. Both runs of each route every net without a DRC
-      violation and meet hold, and miss setup at the slow corner on the
-      recovery of the unit reset from the ``rst_n`` port, which fans out
-      to every flop of the unit through the repair buffers of placement
-      alone. The best figures are those of the second runs (commit
-      4189a80, ``rst_n`` in the flop-input class): -0.143 ns for
-      ``mdt_tdc`` and -1.051 ns for ``mdt_hst``, against -0.489 ns and
-      -1.793 ns with the 5 ns block-port budget (commit 1e4b2ae). A reset
-      buffer tree built before placement, or one more reset synchronizer
-      stage inside each unit, would close these paths, and neither is
-      made in this release. ``mdt_pk``, ``mdt_fir``, ``mdt_seq`` and
+      run (commit ff43497, 0.4 ns hold margin). ``mdt_tdc`` is listed after three
+      missed runs. Its first two runs (commits 1e4b2ae and 4189a80) missed
+      setup by 0.489 ns and 0.143 ns on the recovery of the unit reset,
+      which then fanned out from the ``rst_n`` port to every flop. The
+      third run (commit c79f218) has the unit reset stage, meets recovery
+      by 6.84 ns, routes every net without a DRC violation and meets
+      hold, and misses setup by 0.111 ns at the slow corner on an input
+      path from ``seq_acq`` through hold buffers of the 0 ns input
+      minimum. Its inputs from flip-flops of ``mdt_seq`` and ``mdt_hst``
+      are in the flop-input class for its next run, which has not been
+      made. ``mdt_hst`` missed by 1.793 ns and 1.051 ns on the recovery of
+      the unit reset in its first two runs. Its third run, with the reset
+      stage, had -1.93 ns after global routing on the combinational drain
+      status between its event and scheduler ports, which is now a
+      register, and was stopped. The fourth run on that RTL had -0.05 ns
+      after global routing on the path from ``tdc_hst_valid`` to
+      ``hst_tdc_pop``. ``mdt_pk``, ``mdt_fir``, ``mdt_seq`` and
       ``mdt_pil`` meet every target in their runs of commit ff43497. The peak unit has no size-dependent
       logic. The wires between the transform blocks are in no run. The
       block runs time every port against the unit budgets of 5 ns and 0 ns,

@@ -182,7 +182,19 @@ mdt_wr   ``reg_ring_base``        mdt_reg  ``reg_base``
 mdt_wr   ``reg_ring_size``        mdt_reg  ``reg_size``
 mdt_wr   ``reg_ring_tail``        mdt_reg  ``reg_tail``
 mdt_wr   ``reg_ring_cfg_wr``      mdt_reg  ``reg_ring_cfg_wr``
+mdt_tdc  ``seq_owed``             mdt_seq  ``seq_owed``
+mdt_tdc  ``seq_fire``             mdt_seq  ``seq_fire_q``
+mdt_tdc  ``seq_frame_start``      mdt_seq  ``seq_frame_start``
+mdt_tdc  ``seq_dither``           mdt_seq  ``seq_dither_q``
+mdt_tdc  ``seq_acq``              mdt_seq  ``seq_acq``
+mdt_tdc  ``seq_buf``              mdt_seq  ``seq_buf``
+mdt_tdc  ``seq_last_shot``        mdt_seq  ``seq_last_shot``
+mdt_tdc  ``hst_sweep_busy``       mdt_hst  ``sweep_busy``
 ======== ======================== ======== ================================================
+
+``sch_acq_snap`` of ``mdt_tdc`` is not a flop input, because ``mdt_sch``
+selects it from its two snapshot slots. ``hst_tdc_pop`` is not one either,
+because the engines of ``mdt_hst`` form it from ``tdc_hst_valid``.
 
 ``wr_busy`` of ``mdt_reg`` is not a flop input, because ``mdt_wr`` decodes
 it from its lane FIFO flags, hold and burst flip-flops and a compare of the
@@ -556,7 +568,7 @@ sdf_fiv_tw3  cc60fb4 17,880      0   230,102 40.5  0.345 4.464  0.691  0.141    
 mdt_xsp      ff43497 17,144      2   539,773 37.9  0.263 4.413  0.607  0.166        0   0 met
 mdt_fir      ff43497 54,362      0   724,804 41.1  0.496 4.583  0.587  0.088        0   0 met
 mdt_pk       ff43497 68,550      0 1,159,980 48.2  0.032 4.348  0.545  0.048        0   0 met
-mdt_tdc      4189a80 51,543      0   918,159 51.9 -0.143 4.248  0.599  0.081        0   0 missed
+mdt_tdc      c79f218 51,513      0   917,562 51.9 -0.111 4.316  0.528  0.074        0   0 missed
 mdt_hst      4189a80 39,203     32 5,100,580 37.0 -1.051 0.878  0.504  0.085        0   0 missed
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
 
@@ -913,3 +925,29 @@ kind, from ``reg_ring_size[5]`` to ``wr_as_addr[8]`` with 0.026 ns, and
 the worst hold path at the fast corner ends at a data input of a record
 macro (``u_rec_ram``) with 0.218 ns. The recovery and removal of the unit
 reset start at the reset stage and meet by 0.69 ns or more.
+
+The third runs of ``mdt_tdc`` and ``mdt_hst`` (commit c79f218) have the
+unit reset stages. In both the recovery and removal of the unit reset now
+meet with a wide margin: the reset stage reaches every flop of ``mdt_tdc``
+with 6.84 ns of recovery slack at the slow corner, and after global
+routing the worst reset path of ``mdt_hst`` had 0.53 ns. ``mdt_tdc`` took
+177 minutes, routes every net without a DRC violation and meets hold, but
+misses setup at the slow corner by 0.111 ns on a path from the input
+``seq_acq`` to ``tdc_last_pending``, through the hold buffers that the
+0 ns input minimum puts on that net, as it did on the inputs of ``mdt_wr``
+before their flop-input class. Every input of ``mdt_tdc`` from ``mdt_seq``
+and ``hst_sweep_busy`` leaves a flip-flop of its driver, so they are now in
+the flop-input class (section 3) for the next run, which has not been made.
+The table gives this run in place of the second, and ``mdt_tdc`` stays
+listed after three missed runs with -0.111 ns as its best figure.
+
+In the third run of ``mdt_hst`` the worst setup path after the clock tree
+(-2.03 ns) and after global routing (-1.93 ns) ran from the input
+``tdc_hst_data`` to the output ``hst_drained``, a path through the drain
+status logic that the 5 ns budgets of both ports left 2.25 ns for. The
+drain status is a register since commit d1aae56 (Histogram datasheet,
+section 3.4), and that run was stopped in detailed routing to free the
+machine for the run on the new RTL. The fourth run (commit ec48143) had a
+worst setup slack of -0.05 ns after global routing, on the path from
+``tdc_hst_valid`` to ``hst_tdc_pop``, where the engine forms its FIFO pop
+from the FIFO's valid flag.

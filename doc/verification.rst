@@ -1388,10 +1388,8 @@ completed without PSLVERR and 1,026 edges have passed. Reset returns every
 unit to idle, no frame is prepared before RUN, and a RUN written during the
 sweep takes effect when the sweep ends (Interface Specification, sections 3
 and 6.3). The block leaves reset on edge 3 and sweeps on edges 4 to 1,027,
-so the first fire can come on edge 1,028 at the earliest. This check still
-counts from the earlier release on edge 2 and passes a fire on edge 1,027,
-so the earliest fire is checked on its specified edge by reset_port_laser
-(section 6.3). Any CMD write with
+so the first fire can come on edge 1,028 at the earliest, and
+reset_port_laser checks that edge itself (section 6.3). Any CMD write with
 bit 0 set and a nonzero PSTRB that completes without PSLVERR counts as the
 RUN, so the rule never asks for more than the specification. It covers
 edges 1 and 2 after ``rst_n`` rises, which the checks above leave out. The
