@@ -1044,8 +1044,9 @@ meet_prepare_first         After a reset the settings, the ring and RUN are
                            rises with it. A scout run gives the RUN edge
                            R, the first BUSY read and the first fire F,
                            which must be at least R + 8. With a reset for
-                           each point: STATUS reads on five edges around
-                           the first BUSY read (the threshold less 2 gives
+                           each point: STATUS reads on the four edges
+                           before the first BUSY read, on it and on the two
+                           after it (the threshold less 2 gives
                            the preparation edge), STOP on F - 3 to F + 1
                            (no fire for A <= F - 2, a whole frame of 4
                            shots otherwise) and a CFG_PERIOD write from 300

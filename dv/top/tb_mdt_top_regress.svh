@@ -3331,7 +3331,9 @@ task automatic case_meet_prepare_first();
   if (fire < run_edge + 8)
     dv_fail_late($sformatf("first fire on edge %0d after release, RUN on %0d", fire, run_edge));
 
-  for (int offset = center - 2; offset <= center + 2; offset++) meet_first(MEET_STATUS, offset);
+  // The scout's reads are three edges apart, so its last low read may be
+  // three edges before the first high one
+  for (int offset = center - 4; offset <= center + 2; offset++) meet_first(MEET_STATUS, offset);
   for (int offset = fire - 3; offset <= fire + 1; offset++) meet_first(MEET_STOP, offset);
   for (int offset = fire - 8; offset <= fire - 4; offset++) meet_first(MEET_SETTING, offset);
 

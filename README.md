@@ -114,6 +114,7 @@ The following table lists the make targets.
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt`, each applied to a copy and run against its cases in `dv/mutants/cases.tsv`, after one run of those cases on an unmutated copy; a kill needs a case that passed there; each copy is verilated from its own source, and its compile takes the objects that its fault leaves unchanged from the compiler cache |
 | `make formal` | SymbiYosys proofs of the increment merge, of buffer ownership and template reads, and of the pile-up saturation invariants (`make formal-hst`, `make formal-sch`, `make formal-pil`) |
 | `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
+| `make chain-bound`, `make coded-study` | the statistical error bound of the transform chain against the bit-exact chain model, and the lane model's study of an exact refinement of CODED selections on the stimulus of the CODED top-level cases, which the RTL does not have yet (Lane Model Notes, section 6; outside CI) |
 | `make top-latency` | latency of every frame of the latency cases |
 | `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit (with `MDT_UNIT` set, the totals of a run of that unit or layout block), and OpenSTA at the slow and fast corners before placement, with recovery on an ideal reset net (outside CI) |
 | `make mul-study` | the multiplier mapping options on one 19 x 18 multiplier, synthesized and timed (outside CI) |
