@@ -52,9 +52,11 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       the unit reset in its first two runs. Its third run, with the reset
       stage, had -1.93 ns after global routing on the combinational drain
       status between its event and scheduler ports, which is now a
-      register, and was stopped. The fourth run on that RTL had -0.05 ns
-      after global routing on the path from ``tdc_hst_valid`` to
-      ``hst_tdc_pop``. ``mdt_pk``, ``mdt_fir``, ``mdt_seq`` and
+      register, and was stopped. The fourth run on that RTL (commit
+      ec48143) routes every net without a DRC violation, meets hold and
+      the reset recovery, and misses setup by 0.798 ns at the slow corner
+      on the input path from ``tdc_hst_valid`` to the first engine stage,
+      so ``mdt_hst`` is listed after four runs with that figure. ``mdt_pk``, ``mdt_fir``, ``mdt_seq`` and
       ``mdt_pil`` meet every target in their runs of commit ff43497. The peak unit has no size-dependent
       logic. The wires between the transform blocks are in no run. The
       block runs time every port against the unit budgets of 5 ns and 0 ns,

@@ -569,7 +569,7 @@ mdt_xsp      ff43497 17,144      2   539,773 37.9  0.263 4.413  0.607  0.166    
 mdt_fir      ff43497 54,362      0   724,804 41.1  0.496 4.583  0.587  0.088        0   0 met
 mdt_pk       ff43497 68,550      0 1,159,980 48.2  0.032 4.348  0.545  0.048        0   0 met
 mdt_tdc      c79f218 51,513      0   917,562 51.9 -0.111 4.316  0.528  0.074        0   0 missed
-mdt_hst      4189a80 39,203     32 5,100,580 37.0 -1.051 0.878  0.504  0.085        0   0 missed
+mdt_hst      ec48143 38,457     32 5,089,790 37.0 -0.798 1.346  0.719  0.184        0   0 missed
 ============ ======= ====== ====== ========= ==== ====== ===== ====== ====== ======== === ======
 
 The run of ``mdt_pil`` took 103 minutes on the shared machine, 71 of them
@@ -950,4 +950,13 @@ section 3.4), and that run was stopped in detailed routing to free the
 machine for the run on the new RTL. The fourth run (commit ec48143) had a
 worst setup slack of -0.05 ns after global routing, on the path from
 ``tdc_hst_valid`` to ``hst_tdc_pop``, where the engine forms its FIFO pop
-from the FIFO's valid flag.
+from the FIFO's valid flag. The finished fourth run routes every net
+without a DRC violation, meets hold at both corners and the recovery of
+the unit reset (0.35 ns), and misses setup at the slow corner by 0.798 ns
+on a path from the input ``tdc_hst_valid[5]`` to the first engine stage
+(``g_eng[5].u_eng/hst_eng_evt_half_s1``). That input is the FIFO's valid
+flag of ``mdt_tdc``, decoded from its pointers, so it keeps the 5 ns input
+budget. The table gives this run in place of the second, and ``mdt_hst``
+is listed after four runs with -0.798 ns as its best figure. A registered
+valid flag in the FIFO, or an input class for it with the decode delay
+of the driver, is the next change, and neither is made.

@@ -152,7 +152,7 @@ RTL.
 | Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by its case in `dv/mutants/cases.tsv` after that case passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` under `taskset -c 0,1` on a fresh clone of commit f7fdbb3, and the same on 214709d and ff43497) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 839,777 cells, 97,058 flip-flops, 20.66 mm2 with 7.82 mm2 of SRAM macros (commit 4517482, the final RTL; 837,016 cells on commit cac5787) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns (margin before placement, Synthesis and Timing, section 3) | 3.695 ns slow corner, 9.014 ns fast corner, no register path under 3 ns. Worst port path 1.591 ns (penable to pslverr). No untimed path apart from the waived SRAM test inputs, the flop-input checks of `mdt_reg` and `mdt_wr` pass, recovery from the reset synchronizer met by 11.806 ns (commit 4517482, Synthesis and Timing, section 3.7) | `make sta` |
-| Layout at 80 MHz, slow and fast corners, separate minimum and maximum delays on every port | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Met: `mdt_xsp` (ff43497, second run, worst setup 0.263 ns and hold 0.166 ns), `mdt_pk` (ff43497, worst setup 0.032 ns on the reset recovery and hold 0.048 ns), `mdt_fir`, `mdt_seq`, `mdt_pil`, `mdt_reg` and `mdt_sch` (ff43497), and all twelve blocks of the transforms: the plan engine `sdf_plan` (915bd48), the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl` (4565536), the feedback stages `sdf_ffw_bf6`, `sdf_ffw_bf9` and `sdf_ffw_bf10` and the twiddle slot `sdf_ffw_tw4` (955dc2c), and `sdf_fiv_bf6`, `sdf_fiv_bf10` (second run), `sdf_ffw_tw3`, `sdf_fiv_tw3` and `sdf_fiv_tw4` (cc60fb4), whose RTL has changed since only by the signal renames that `make equiv-names` proves equivalent; worst setup 0.170 ns and worst hold 0.115 ns of these runs. The RTL of every unit has since gained its local reset stage (commit c79f218) and `mdt_reg` the STATUS.RUNNING hold of a RUN taken in the sweep, and the units above were not laid out again. Met on commit c79f218, the first with the unit reset stages: `mdt_wr` (sixth run, worst setup 0.026 ns and hold 0.218 ns, 20,820 cells; its fourth run on 6a198d8 had missed setup by 0.144 ns and hold by 0.339 ns). Missed: `mdt_tdc`, listed after three runs: every net routed, no DRC violation, hold met, setup -0.111 ns at the slow corner on the input path from `seq_acq` (third run, c79f218, with the unit reset stage, whose recovery meets by 6.84 ns; the first two runs, 1e4b2ae and 4189a80, missed by 0.489 ns and 0.143 ns on the recovery of the unit reset). `mdt_hst`: the first two runs missed by 1.793 ns and 1.051 ns on the recovery of the unit reset, the third (c79f218) was stopped in detailed routing after -1.93 ns on the combinational drain status path after global routing, and the fourth run on the registered drain status (ec48143) was not finished when these figures were written (Layout, section 6, known issue K6) | `make pnr`, `make pnr-report` |
+| Layout at 80 MHz, slow and fast corners, separate minimum and maximum delays on every port | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Met: `mdt_xsp` (ff43497, second run, worst setup 0.263 ns and hold 0.166 ns), `mdt_pk` (ff43497, worst setup 0.032 ns on the reset recovery and hold 0.048 ns), `mdt_fir`, `mdt_seq`, `mdt_pil`, `mdt_reg` and `mdt_sch` (ff43497), and all twelve blocks of the transforms: the plan engine `sdf_plan` (915bd48), the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl` (4565536), the feedback stages `sdf_ffw_bf6`, `sdf_ffw_bf9` and `sdf_ffw_bf10` and the twiddle slot `sdf_ffw_tw4` (955dc2c), and `sdf_fiv_bf6`, `sdf_fiv_bf10` (second run), `sdf_ffw_tw3`, `sdf_fiv_tw3` and `sdf_fiv_tw4` (cc60fb4), whose RTL has changed since only by the signal renames that `make equiv-names` proves equivalent; worst setup 0.170 ns and worst hold 0.115 ns of these runs. The RTL of every unit has since gained its local reset stage (commit c79f218) and `mdt_reg` the STATUS.RUNNING hold of a RUN taken in the sweep, and the units above were not laid out again. Met on commit c79f218, the first with the unit reset stages: `mdt_wr` (sixth run, worst setup 0.026 ns and hold 0.218 ns, 20,820 cells; its fourth run on 6a198d8 had missed setup by 0.144 ns and hold by 0.339 ns). Missed: `mdt_tdc`, listed after three runs: every net routed, no DRC violation, hold met, setup -0.111 ns at the slow corner on the input path from `seq_acq` (third run, c79f218, with the unit reset stage, whose recovery meets by 6.84 ns; the first two runs, 1e4b2ae and 4189a80, missed by 0.489 ns and 0.143 ns on the recovery of the unit reset). `mdt_hst`: the first two runs missed by 1.793 ns and 1.051 ns on the recovery of the unit reset, the third (c79f218) was stopped in detailed routing after -1.93 ns on the combinational drain status path after global routing, and the fourth run on the registered drain status (ec48143), listed after four runs, routes every net without a DRC violation, meets hold and the reset recovery and misses setup by 0.798 ns at the slow corner on the input path from `tdc_hst_valid` (Layout, section 6, known issue K6) | `make pnr`, `make pnr-report` |
 | Gate-level simulation, netlist of `make synth` | one top-level test passes, and started from X in Icarus every control output is known after reset | Reset from X passes, and the PULSE and CODED frames pass with every record bit-exact, with the 82,926 flip-flops without reset and the SRAM words starting from random values of seed 1 as in the RTL run (netlist of commit 4517482, the final RTL, 1,440 s; Gate-Level Simulation, section 3.1). Started from X, the frames test stops at cycle 2,494 on X pessimism of the cell models (known issue K13) | `make gls` |
 | Check run, `make check` through `.ci/run` | at most 100 minutes on two cores, aim of half an hour on eight | 82 minutes (4,940 s) under `taskset -c 0,1` on a fresh clone of commit f7fdbb3, 340 passed, 0 failed, and 84 minutes (5,063 s) on commit ff43497. The landing check of commit ff43497 took 23 minutes (1,366 s) on a machine of unrecorded core count. Before the present scheme: 31 minutes on commit 1e4b2ae on an otherwise idle 8-core machine (known issue K10) | `.ci/run` |
 
