@@ -47,8 +47,9 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       hold, and misses setup by 0.111 ns at the slow corner on an input
       path from ``seq_acq`` through hold buffers of the 0 ns input
       minimum. Its inputs from flip-flops of ``mdt_seq`` and ``mdt_hst``
-      are in the flop-input class for its next run, which has not been
-      made. ``mdt_hst`` missed by 1.793 ns and 1.051 ns on the recovery of
+      qualify for the flop-input class, which is not set for them yet
+      (the checks of ``make sta`` do not cover ``mdt_tdc``), and no
+      further run has been made. ``mdt_hst`` missed by 1.793 ns and 1.051 ns on the recovery of
       the unit reset in its first two runs. Its third run, with the reset
       stage, had -1.93 ns after global routing on the combinational drain
       status between its event and scheduler ports, which is now a

@@ -182,19 +182,7 @@ mdt_wr   ``reg_ring_base``        mdt_reg  ``reg_base``
 mdt_wr   ``reg_ring_size``        mdt_reg  ``reg_size``
 mdt_wr   ``reg_ring_tail``        mdt_reg  ``reg_tail``
 mdt_wr   ``reg_ring_cfg_wr``      mdt_reg  ``reg_ring_cfg_wr``
-mdt_tdc  ``seq_owed``             mdt_seq  ``seq_owed``
-mdt_tdc  ``seq_fire``             mdt_seq  ``seq_fire_q``
-mdt_tdc  ``seq_frame_start``      mdt_seq  ``seq_frame_start``
-mdt_tdc  ``seq_dither``           mdt_seq  ``seq_dither_q``
-mdt_tdc  ``seq_acq``              mdt_seq  ``seq_acq``
-mdt_tdc  ``seq_buf``              mdt_seq  ``seq_buf``
-mdt_tdc  ``seq_last_shot``        mdt_seq  ``seq_last_shot``
-mdt_tdc  ``hst_sweep_busy``       mdt_hst  ``sweep_busy``
 ======== ======================== ======== ================================================
-
-``sch_acq_snap`` of ``mdt_tdc`` is not a flop input, because ``mdt_sch``
-selects it from its two snapshot slots. ``hst_tdc_pop`` is not one either,
-because the engines of ``mdt_hst`` form it from ``tdc_hst_valid``.
 
 ``wr_busy`` of ``mdt_reg`` is not a flop input, because ``mdt_wr`` decodes
 it from its lane FIFO flags, hold and burst flip-flops and a compare of the
@@ -936,8 +924,10 @@ misses setup at the slow corner by 0.111 ns on a path from the input
 ``seq_acq`` to ``tdc_last_pending``, through the hold buffers that the
 0 ns input minimum puts on that net, as it did on the inputs of ``mdt_wr``
 before their flop-input class. Every input of ``mdt_tdc`` from ``mdt_seq``
-and ``hst_sweep_busy`` leaves a flip-flop of its driver, so they are now in
-the flop-input class (section 3) for the next run, which has not been made.
+and ``hst_sweep_busy`` leaves a flip-flop of its driver, so the flop-input
+class of section 3 would apply to them. It is not set yet, because the
+flop-input checks of ``make sta`` and their self-test cases must first
+cover ``mdt_tdc``, and the next run has not been made.
 The table gives this run in place of the second, and ``mdt_tdc`` stays
 listed after three missed runs with -0.111 ns as its best figure.
 

@@ -61,8 +61,6 @@ set flop_input_min 0.3
 set flop_inputs(mdt_reg) {sch_tpl_job sch_running sch_busy}
 set flop_inputs(mdt_wr)  {pk_rec_valid pk_rec_data sch_wr_frame_valid sch_wr_frame
                           reg_ring_base reg_ring_size reg_ring_tail reg_ring_cfg_wr}
-set flop_inputs(mdt_tdc) {seq_owed seq_fire seq_frame_start seq_dither seq_acq seq_buf
-                          seq_last_shot hst_sweep_busy}
 
 set unit mdt_top
 if {[info exists ::env(MDT_UNIT)] && $::env(MDT_UNIT) ne ""} {
