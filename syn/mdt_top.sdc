@@ -71,7 +71,8 @@ if {[info exists ::env(MDT_UNIT)] && $::env(MDT_UNIT) ne ""} {
 # reaches only the local reset stage of the unit (u_rst_stage), whose output
 # drives the unit's own flops, so the recovery and removal checks of the unit
 # tree start at that flop with a whole cycle for the buffers. `make sta` on
-# the whole top times both parts of the reset path.
+# the whole top times both parts of the reset path, from the synchronizer to
+# every stage and from each stage to the reset pins behind it.
 if {$unit ne "mdt_top" && [llength [get_ports -quiet rst_n]] > 0} {
   lappend flop_inputs($unit) rst_n
 }

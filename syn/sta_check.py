@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# sta_check.py : untimed paths, flop-driven inputs, synchronized reset
+# sta_check.py : untimed paths, flop-driven inputs, reset tree
 # ============================================================================
 
 import argparse
@@ -197,10 +197,27 @@ def untimed(out_dir, corner, waivers):
 # ----------------------------------------------------------------------------
 # Flop-driven unit inputs
 # ----------------------------------------------------------------------------
-def flop_inputs(out_dir, corner):
-    path = os.path.join(out_dir, f"{corner}_flop_inputs.txt")
+def unit_marker(path, unit):
+    """True for the report of a unit run, which holds just the unit name"""
     if not os.path.isfile(path):
         raise ReportError(f"missing report {path}")
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    marked = bool(lines) and lines[0].startswith("unit\t")
+    if unit is None and not marked:
+        return False
+    if lines != [f"unit\t{unit}"]:
+        raise ReportError(f"{path}: not the report of a unit run of {unit}" if unit
+                          else f"{path}: a unit run in the report of the top")
+    return True
+
+
+def flop_inputs(out_dir, corner, unit):
+    path = os.path.join(out_dir, f"{corner}_flop_inputs.txt")
+    if unit_marker(path, unit):
+        print(f"{corner} flop-driven inputs: not checked in a unit run, "
+              f"the drivers lie outside the netlist")
+        return 0
     hierarchy = load_hierarchy(os.path.join(out_dir, f"{corner}_hier.txt"))
     classes = {}
     rows = []
@@ -296,10 +313,11 @@ def flop_inputs(out_dir, corner):
 # ----------------------------------------------------------------------------
 # False path from rst_n
 # ----------------------------------------------------------------------------
-def reset_loads(out_dir, corner):
+def reset_loads(out_dir, corner, unit):
     path = os.path.join(out_dir, f"{corner}_reset_loads.txt")
-    if not os.path.isfile(path):
-        raise ReportError(f"missing report {path}")
+    if unit_marker(path, unit):
+        print(f"{corner} rst_n is the reset root of the unit (timed, no false path)")
+        return 0
     hierarchy = load_hierarchy(os.path.join(out_dir, f"{corner}_hier.txt"))
     loads = []
     with open(path, encoding="utf-8") as handle:
@@ -324,78 +342,192 @@ def reset_loads(out_dir, corner):
 
 
 # ----------------------------------------------------------------------------
-# Synchronized reset
+# Reset tree
 # ----------------------------------------------------------------------------
-def reset_timing(out_dir, corner):
-    path = os.path.join(out_dir, f"{corner}_reset.txt")
+ASYNC_KINDS = ["direct", "behind", "unclocked", "synchronizer", "tied", "other"]
+
+
+def load_reset(path):
+    """Rows of the reset report, by kind"""
     if not os.path.isfile(path):
         raise ReportError(f"missing report {path}")
-    single = {}
-    counts = {}
-    lists = {"other": [], "data": [], "cell": []}
-    widths = {"margin": 2, "synchronizer": 4, "model": 6, "recovery": 6, "removal": 6}
+    report = {"margin": None, "root": None, "counts": {}, "stages": [], "models": [],
+              "other": [], "second": [], "two": [], "sense": [], "data": [], "cell": [],
+              "checks": []}
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, 1):
             fields = raw.rstrip("\n").split("\t")
-            kind = fields[0]
-            if kind in widths and len(fields) == widths[kind] and kind not in single:
-                single[kind] = fields[1:]
-            elif kind == "async" and len(fields) == 3 and fields[2].isdigit():
-                counts[fields[1]] = int(fields[2])
-            elif kind in lists and len(fields) in (2, 3):
-                lists[kind].append(fields[1:])
+            kind, rest = fields[0], fields[1:]
+            if kind == "margin" and len(rest) == 1 and report["margin"] is None:
+                report["margin"] = float(rest[0])
+            elif (kind == "root" and report["root"] is None
+                  and ((rest[:1] == ["synchronizer"] and len(rest) == 4)
+                       or (rest[:1] == ["port"] and len(rest) == 3))):
+                report["root"] = rest
+            elif (kind == "async" and len(rest) == 2 and rest[0] in ASYNC_KINDS
+                  and rest[1].isdigit() and rest[0] not in report["counts"]):
+                report["counts"][rest[0]] = int(rest[1])
+            elif kind == "stage" and len(rest) == 4:
+                report["stages"].append(rest)
+            elif kind == "model" and len(rest) == 6:
+                report["models"].append(rest)
+            elif kind in ("other", "two") and len(rest) == 2:
+                report[kind].append(rest)
+            elif kind == "sense" and len(rest) == 4:
+                report["sense"].append(rest)
+            elif kind == "second" and len(rest) == 3:
+                report["second"].append(rest)
+            elif kind == "data" and len(rest) == 1:
+                report["data"].append(rest[0])
+            elif kind == "cell" and len(rest) == 3:
+                report["cell"].append(rest)
+            elif (kind in ("recovery", "removal") and len(rest) == 8
+                  and rest[0] in ("root", "stage")):
+                group, source, reached, checked, worst, endpoint, below, below_zero = rest
+                report["checks"].append({
+                    "kind": kind, "group": group, "source": source,
+                    "reached": int(reached), "checked": int(checked),
+                    "worst": None if worst == "-" else float(worst), "endpoint": endpoint,
+                    "below": int(below), "below_zero": int(below_zero)})
             else:
                 raise ReportError(f"{path}:{number}: unparsed line: {raw.strip()}")
-    kinds = ["synchronized", "unclocked", "synchronizer", "tied", "other"]
-    missing = [kind for kind in widths if kind not in single and kind not in
-               ("recovery", "removal")] + [kind for kind in kinds if kind not in counts]
+    missing = [kind for kind in ("margin", "root") if report[kind] is None]
+    missing += [kind for kind in ASYNC_KINDS if kind not in report["counts"]]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
+    return report
 
-    margin = float(single["margin"][0])
-    sync, driver, cell = single["synchronizer"]
-    first, delay_rise, delay_fall, slew_rise, slew_fall = single["model"]
-    print(f"{corner} synchronized reset from {driver} ({cell}) on an ideal net: "
-          f"{delay_rise}/{delay_fall} ns clock to output and {slew_rise}/{slew_fall} ns "
-          f"transition (rise/fall) of {first}")
-    print(f"{corner} asynchronous pins: {counts['synchronized']:,} from {sync}, "
-          f"{counts['unclocked']} more from it on unclocked registers, "
-          f"{counts['synchronizer']} inside it, {counts['tied']:,} tied inactive, "
-          f"{counts['other']} from elsewhere")
+
+def run_unit(out_dir, corner):
+    """Unit of a unit run, None at the top"""
+    root = load_reset(os.path.join(out_dir, f"{corner}_reset.txt"))["root"]
+    return root[2] if root[0] == "port" else None
+
+
+def check_group(corner, report, kind, group, where, margin):
+    """Summary line of one check over the root or over every stage"""
+    rows = [row for row in report["checks"] if row["kind"] == kind and row["group"] == group]
     failures = 0
-    for name, source in lists["other"]:
-        print(f"{corner}   FAIL {name} reset from {source}, not from {sync}")
-        failures += 1
-    if len(lists["other"]) != counts["other"]:
-        raise ReportError(f"{path}: {counts['other']} other pins, "
-                          f"{len(lists['other'])} listed")
-    for name, ref_name in lists["cell"]:
-        print(f"{corner}   {name} ({ref_name}) between {sync} and the reset pins")
-    for (name,) in lists["data"]:
+    for row in rows:
+        if row["checked"] != row["reached"]:
+            source = "from the root" if group == "root" else f"behind {row['source']}"
+            print(f"{corner}   FAIL {row['reached'] - row['checked']} reset pins without "
+                  f"a {kind} check, {source}")
+            failures += 1
+    checked = sum(row["checked"] for row in rows)
+    timed = [row for row in rows if row["worst"] is not None]
+    if not timed:
+        print(f"{corner} {kind} at {checked:,} reset pins {where}: none")
+        return failures
+    worst = min(timed, key=lambda row: row["worst"])
+    if kind == "recovery":
+        below = sum(row["below"] for row in rows)
+        verdict = f"FAIL {below} below" if below else "PASS"
+        print(f"{corner} recovery at {checked:,} reset pins {where}: worst "
+              f"{worst['worst']:.3f} ns at {worst['endpoint']}, rule at least "
+              f"{margin:.1f} ns: {verdict}")
+        return failures + bool(below)
+    below_zero = sum(row["below_zero"] for row in rows)
+    print(f"{corner} removal at {checked:,} reset pins {where}: worst {worst['worst']:.3f} ns "
+          f"at {worst['endpoint']}, {below_zero:,} below 0 ns (listed, no rule before "
+          f"placement)")
+    return failures
+
+
+def reset_timing(out_dir, corner):
+    path = os.path.join(out_dir, f"{corner}_reset.txt")
+    report = load_reset(path)
+    counts = report["counts"]
+    margin = report["margin"]
+    models = {pin: rest for pin, *rest in report["models"]}
+
+    if report["root"][0] == "synchronizer":
+        _, root, driver, cell = report["root"]
+        if driver not in models:
+            raise ReportError(f"{path}: no model of the synchronizer output {driver}")
+        first, delay_rise, delay_fall, slew_rise, slew_fall = models[driver]
+        print(f"{corner} synchronized reset from {driver} ({cell}) on an ideal net: "
+              f"{delay_rise}/{delay_fall} ns clock to output and {slew_rise}/{slew_fall} ns "
+              f"transition (rise/fall) of {first}")
+        label = driver
+    else:
+        _, root, unit = report["root"]
+        print(f"{corner} reset root {root}, the input port of {unit}, from its input delay")
+        label = root
+
+    stages = report["stages"]
+    print(f"{corner} asynchronous pins: {counts['direct']:,} from {root} directly, "
+          f"{len(stages)} of them unit reset stages, {counts['behind']:,} behind the stages, "
+          f"{counts['unclocked']} more on unclocked registers, {counts['synchronizer']} "
+          f"inside the synchronizer, {counts['tied']:,} tied inactive, {counts['other']} "
+          f"from elsewhere")
+    failures = 0
+
+    # Unit reset stages and the ideal nets they drive
+    driven = {row["source"]: row["reached"] for row in report["checks"]
+              if row["kind"] == "recovery" and row["group"] == "stage"}
+    for cell, lib_cell, outputs, data_source in stages:
+        if cell not in driven:
+            raise ReportError(f"{path}: no recovery row for the stage {cell}")
+        print(f"{corner}   unit reset stage {cell} ({lib_cell}): reset from {root}, "
+              f"drives {driven[cell]:,} reset pins")
+        for output in outputs.split(","):
+            if output not in models:
+                raise ReportError(f"{path}: no model of the stage output {output}")
+            reference, delay_rise, delay_fall, slew_rise, slew_fall = models[output]
+            print(f"{corner}     ideal net at {output}: {delay_rise}/{delay_fall} ns clock to "
+                  f"output and {slew_rise}/{slew_fall} ns transition (rise/fall) of "
+                  f"{reference}")
+        if data_source != "1'b1":
+            print(f"{corner}   FAIL unit reset stage {cell} has its data input from "
+                  f"{data_source}, not tied high")
+            failures += 1
+    if len(models) != sum(len(row[2].split(",")) for row in stages) + (label != root):
+        raise ReportError(f"{path}: {len(models)} ideal nets for {len(stages)} stages")
+
+    # Pins from any other source
+    for name, source in report["other"]:
+        print(f"{corner}   FAIL {name} reset from {source}, not from {root} "
+              f"or a unit reset stage")
+    for name, source, first in report["second"]:
+        print(f"{corner}   FAIL {name} reset from {source}, a second stage behind {first}")
+    for name, sources in report["two"]:
+        sources = sources.split(",")
+        number = "two" if len(sources) == 2 else len(sources)
+        print(f"{corner}   FAIL {name} reset from {number} sources, "
+              f"{', '.join(sources[:-1])} and {sources[-1]}")
+    listed = len(report["other"]) + len(report["second"]) + len(report["two"])
+    if listed != counts["other"]:
+        raise ReportError(f"{path}: {counts['other']} other pins, {listed} listed")
+    failures += listed
+    for name, source, seen, active in report["sense"]:
+        print(f"{corner}   FAIL {name} reset from {source} with inverted sense, "
+              f"{seen} while the source is asserted, {active} expected")
+    failures += len(report["sense"])
+    for name, ref_name, source in report["cell"]:
+        print(f"{corner}   {name} ({ref_name}) between {source} and the reset pins")
+    for name in report["data"]:
         print(f"{corner}   {name} takes the synchronized reset as data")
-    if not counts["synchronized"]:
-        print(f"{corner}   FAIL no reset pin is driven from {sync}")
+
+    # Every timed pin belongs to exactly one source
+    for group, count, sources in (("root", counts["direct"], [label]),
+                                  ("stage", counts["behind"], [row[0] for row in stages])):
+        for kind in ("recovery", "removal"):
+            rows = [row for row in report["checks"]
+                    if row["kind"] == kind and row["group"] == group]
+            if sorted(row["source"] for row in rows) != sorted(sources):
+                raise ReportError(f"{path}: {kind} rows of {group} differ from its sources")
+            if sum(row["reached"] for row in rows) != count:
+                raise ReportError(f"{path}: {kind} rows of {group} reach "
+                                  f"{sum(row['reached'] for row in rows)} of {count} pins")
+    if not counts["direct"]:
+        print(f"{corner}   FAIL no reset pin is driven from {root}")
         return failures + 1
 
+    behind = f"behind {len(stages)} unit reset stages"
     for kind in ("recovery", "removal"):
-        if kind not in single:
-            raise ReportError(f"{path}: no {kind}")
-        checked, worst, endpoint, below_margin, below_zero = single[kind]
-        checked = int(checked)
-        if checked != counts["synchronized"]:
-            print(f"{corner}   FAIL {counts['synchronized'] - checked} reset pins "
-                  f"without a {kind} check")
-            failures += 1
-        if kind == "recovery":
-            below = int(below_margin)
-            verdict = f"FAIL {below} below" if below else "PASS"
-            print(f"{corner} recovery at {checked:,} reset pins: worst {worst} ns at "
-                  f"{endpoint}, rule at least {margin:.1f} ns: {verdict}")
-            failures += bool(below)
-        else:
-            print(f"{corner} removal at {checked:,} reset pins: worst {worst} ns at "
-                  f"{endpoint}, {int(below_zero):,} below 0 ns (listed, "
-                  f"no rule before placement)")
+        failures += check_group(corner, report, kind, "root", f"from {root}", margin)
+        failures += check_group(corner, report, kind, "stage", behind, margin)
     return failures
 
 
@@ -408,15 +540,27 @@ def main():
     try:
         waivers = load_waivers(args.waivers)
         failures = 0
+        units = set()
         for corner in args.corners:
+            unit = run_unit(args.out_dir, corner)
+            units.add(unit)
             failures += untimed(args.out_dir, corner, waivers)
-            failures += flop_inputs(args.out_dir, corner)
-            failures += reset_loads(args.out_dir, corner)
+            failures += flop_inputs(args.out_dir, corner, unit)
+            failures += reset_loads(args.out_dir, corner, unit)
             failures += reset_timing(args.out_dir, corner)
+        if len(units) != 1:
+            raise ReportError("the corners are runs of different designs")
+        unit = units.pop()
         for waiver in waivers:
             hits = sum(len(v) for v in waiver.hits.values())
             print(f"waiver {waiver.category} {waiver.name}: {hits} match(es), "
                   f"{waiver.reason}")
+            # The list is written for the top, a unit holds only part of it
+            if unit is not None:
+                if not hits or (waiver.cells is not None and waiver.cells - waiver.cell_hits):
+                    print(f"waiver {waiver.where} not matched in full in a unit run of "
+                          f"{unit}, not checked for stale entries")
+                continue
             if not hits:
                 print(f"FAIL stale waiver {waiver.where} matches nothing")
                 failures += 1

@@ -2,11 +2,11 @@
 # syn.mk : synthesis reports and pre-placement timing
 # ============================================================================
 
-FLOW_BASE     = $(FLOW_DIR)/results/ihp-sg13g2/mdt_top/base
+FLOW_BASE     = $(FLOW_DIR)/results/ihp-sg13g2/$(SYNTH_UNIT)/base
 FLOW_REPORTS  = $(FLOW_DIR)/reports/ihp-sg13g2/$(SYNTH_UNIT)/base
 STA_NETLIST  ?= $(FLOW_BASE)/1_2_yosys.v
 STA_CORNERS  ?= slow fast
-STA_DIR       = $(BUILD)/sta
+STA_DIR       = $(BUILD)/sta$(if $(filter-out mdt_top,$(SYNTH_UNIT)),_$(SYNTH_UNIT))
 STA_MARGIN   ?= 3.0
 SRAM_TYP_LIBS = $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib)
 
@@ -21,14 +21,21 @@ synth-report:
 	  $(if $(filter-out mdt_top,$(SYNTH_UNIT)),--unit $(SYNTH_UNIT))
 
 # OpenSTA at both corners on the synthesized netlist, ideal clocks, with the
-# untimed-path, flop-driven input and synchronized reset checks. The checks
-# are first run on the small cases of dv/tests/cases/sta, which must pass
-# and fail as listed.
+# untimed-path, flop-driven input and reset tree checks. The checks are first
+# run on the small cases of dv/tests/cases/sta, which must pass and fail as
+# listed. With MDT_UNIT set, the netlist of make synth for that unit is timed
+# alone and its rst_n is the root of the reset tree. A layout block of
+# config.mk has a top module of another name and is refused.
+STA_BLOCK_TOP = $(shell sed -n 's/^MDT_BLOCK_TOP_$(SYNTH_UNIT) *= *//p' syn/config.mk)
+STA_REFUSED   = $(SYNTH_UNIT) is a layout block with the top module $(STA_BLOCK_TOP), \
+                make sta times mdt_top or one unit
+
 sta: sta-selftest
+	@test -z "$(STA_BLOCK_TOP)" || { echo "STA FAIL $(STA_REFUSED)"; exit 1; }
 	@test -f $(STA_NETLIST) || { echo "STA FAIL missing netlist $(STA_NETLIST)"; exit 1; }
 	@rm -rf $(STA_DIR) && mkdir -p $(STA_DIR)
 	@for corner in $(STA_CORNERS); do \
-	  MDT_UNIT=mdt_top STA_CHECKS=1 \
+	  STA_TOP=$(SYNTH_UNIT) MDT_UNIT=$(SYNTH_UNIT) STA_CHECKS=1 \
 	  STA_NETLIST=$(STA_NETLIST) STA_SDC=$(CURDIR)/syn/mdt_top.sdc STA_CORNER=$$corner \
 	  STA_OUT=$(abspath $(STA_DIR)) STA_MARGIN=$(STA_MARGIN) \
 	    sta -no_init -no_splash -exit syn/sta.tcl > $(STA_DIR)/$$corner.log 2>&1 & \
