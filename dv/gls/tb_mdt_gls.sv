@@ -413,7 +413,7 @@ module tb_mdt_gls;
   task automatic reset_check();
     reg [6:0] pre_reset;
     reg [6:0] in_reset;
-    reg [6:0] released[3];
+    reg [6:0] released[4];
     bit in_reset_ok;
 
     // outputs before the first reset: unknown in a four-state simulator
@@ -435,8 +435,9 @@ module tb_mdt_gls;
     end
     rst_n = 1'b1;
 
-    // edges 1 to 3 after the release; the block leaves reset on edge 2
-    for (int i = 0; i < 3; i++) begin
+    // seen on edges 2 to 5 after the release; the units leave reset on
+    // edge 3, and APB and the write response answer from edge 5
+    for (int i = 0; i < 4; i++) begin
       @(negedge clk);
       if (i == 0) release_edge = edge_count - 1;
       released[i] = control_now();
@@ -455,19 +456,19 @@ module tb_mdt_gls;
       reset_errors++;
       $display("RESET FAIL a control output was not low on every edge in reset");
     end
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 4; i++) begin
       string when;
       when = $sformatf("seen on edge %0d after release", i + 2);
       reset_line("laser_fire", released[i][6], 1, 0, 0, when);
       reset_line("m_axi_awvalid", released[i][5], 1, 0, 0, when);
       reset_line("m_axi_wvalid", released[i][4], 1, 0, 0, when);
-      reset_line("m_axi_bready", released[i][3], 1, 0, 1, when);
-      reset_line("pready", released[i][2], 1, (i == 2) ? 1 : 0, 0, when);
+      reset_line("m_axi_bready", released[i][3], 1, (i == 3) ? 1 : 0, 0, when);
+      reset_line("pready", released[i][2], 1, (i == 3) ? 1 : 0, 0, when);
       reset_line("pslverr", released[i][1], 1, 0, 0, when);
       reset_line("irq", released[i][0], 1, 0, 0, when);
     end
-    reset_line("laser_dither", laser_dither, 8, 0, 0, "seen on edge 4 after release");
-    reset_line("laser_shot_id", laser_shot_id, 16, 0, 0, "seen on edge 4 after release");
+    reset_line("laser_dither", laser_dither, 8, 0, 0, "seen on edge 5 after release");
+    reset_line("laser_shot_id", laser_shot_id, 16, 0, 0, "seen on edge 5 after release");
     reset_line("m_axi_awid", awid, 4, 0, 0, "constant");
     reset_line("m_axi_awsize", awsize, 3, 3, 0, "constant");
     reset_line("m_axi_awburst", awburst, 2, 1, 0, "constant");
@@ -509,9 +510,11 @@ module tb_mdt_gls;
           "SWEEP LENGTH NOT CHECKED: MAX_BINS %0d, 1,024 cycles hold for the shipped top",
           GLS_MAX_BINS
       );
-    else if (last_high < 1020 || first_low > 1040)
+    else if (last_high < 1020 || last_high > 1028 || first_low < 1029 || first_low > 1040)
       gls_fail($sformatf(
-               "sweep ends on edge %0d to %0d after release, 1,026 expected", last_high, first_low
+               "SWEEP high on edge %0d and low on edge %0d, high up to 1,028 and low from 1,029 expected",
+               last_high,
+               first_low
                ));
     else $display("SWEEP CHECK PASS");
     sweep_quiet = 0;
