@@ -86,7 +86,7 @@ all: lint test elab
 help:
 	@echo "make lint | elab | test | check | check-seeds | list"
 	@echo "make test-<bench> | bench-<bench> | run-<bench>.<case>"
-	@echo "make coverage | coverage-report | mutants | sdf-sqnr | top-latency | chain-bound"
+	@echo "make coverage | coverage-report | mutants | sdf-sqnr | sqnr-templates | top-latency | chain-bound"
 	@echo "make formal | formal-hst | formal-sch | formal-pil"
 	@echo "make antecedents (enabling cycles of the checker assertions, outside CI)"
 	@echo "make synth | synth-report | sta | mul-study | pnr | pnr-report (outside CI)"

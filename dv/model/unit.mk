@@ -50,3 +50,21 @@ coded-study: bench-lmodel
 	@cd dv/model && python3 coded_study.py --runs $(abspath $(BUILD))/top \
 	  --bench $(abspath $(BUILD))/lmodel/Vtb_lane_model --work $(abspath $(BUILD))/coded_study \
 	  --cases $(STUDY_CASES)
+
+# Correlation SQNR per template class on the bit-exact transform model,
+# outside CI. The class lines are counted, so a missing or unparsable
+# figure fails as a crash does.
+SQNR_TEMPLATE_CLASSES := 6
+SQNR_TEMPLATE_LINE := ^SQNR TEMPLATES .+, N=[0-9]+: worst -?[0-9]+\.[0-9] dB, pooled -?[0-9]+\.[0-9] dB \([0-9]+ histograms, [0-9]+ templates,
+
+.PHONY: sqnr-templates
+sqnr-templates:
+	@mkdir -p $(BUILD)
+	@log=$(abspath $(BUILD))/sqnr_templates.log; \
+	  (cd dv/model && python3 sqnr_templates.py) | tee $$log; rc=$${PIPESTATUS[0]}; \
+	  lines=$$(grep -cE '$(SQNR_TEMPLATE_LINE)' $$log); \
+	  if [ "$$lines" != "$(SQNR_TEMPLATE_CLASSES)" ]; then \
+	    echo "sqnr-templates: $$lines of $(SQNR_TEMPLATE_CLASSES) class lines"; rc=1; fi; \
+	  grep -qE '^SQNR TEMPLATES random binary at 2,048 points: worst [0-9.]+ dB, required 55 dB, met$$' $$log \
+	    || { echo "sqnr-templates: random binary requirement not met or not reported"; rc=1; }; \
+	  exit $$rc
