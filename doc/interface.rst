@@ -437,6 +437,9 @@ at the lower address. Unused bits are zero. Every enabled channel of a frame
 writes its echo records in range order (nearest first, at most four) or one
 no-echo record, and the frame ends with one frame record written after every
 record of the frame. Records of channels on different lanes may interleave.
+Each lane writes its channels in ascending channel order, and the records
+of one channel are not interleaved with those of another channel of the
+same lane.
 
 The following table gives the echo and no-echo record.
 
@@ -820,6 +823,10 @@ maxima of section 9.2 are then chosen among them. Against a 0 and A
 template of the same code the zero-sum template doubles W2, so the sigma
 term is sqrt(2) times larger for the same main return.
 
+Periodic templates and codes of a few long chips give a correlation of
+lower precision than a random binary code (Transforms datasheet,
+section 9).
+
 10.4 Statistics
 ---------------
 
@@ -962,11 +969,12 @@ not yet started                         which waits for the scan, reads the
                                         are stale again after it
 ======================================= =====================================
 
-A W1C write and a CMD write of CLR_STAT alone are never refused, and their
-rows have no window in which the order is free. When a cause is raised on
-edge S and enabled, ``irq`` is seen high from edge S + 2. After a W1C write on edge A
-that clears the last enabled pending bit, ``irq`` is seen low from edge
-A + 2 unless a cause is raised on edge A.
+A W1C write with bits 31:6 zero and a CMD write of CLR_STAT alone are never
+refused, and their rows have no window in which the order is free. When a
+cause is raised on edge S and enabled, ``irq`` is seen high from edge
+S + 2. After a W1C write on edge A that clears the last enabled pending
+bit, ``irq`` is seen low from edge A + 2 unless a cause is raised on
+edge A.
 
 The following table gives the edge S on which each cause is raised. B is
 the edge of the B handshake, V the edge on which ``tdc_valid`` of the lost

@@ -184,8 +184,11 @@ in cycle X + 2.
 
 The 16-bit Fibonacci LFSR (x^16 + x^14 + x^13 + x^11 + 1) is loaded from
 ``reg_seed`` by ``reg_run`` while ``seq_acq`` is low, and holds
-``MDT_RST_SEED`` after reset. Every fire uses dither = lfsr[7:0] when DITHER
-is set, else 0, and advances the LFSR once whether DITHER is set or not.
+``MDT_RST_SEED`` after reset. ``mdt_reg`` gives no ``reg_run`` for a RUN
+while ``sch_running`` is high (Interface Specification, section 6.3), so
+the LFSR is never reloaded between frames of a running acquisition. Every
+fire uses dither = lfsr[7:0] when DITHER is set, else 0, and advances the
+LFSR once whether DITHER is set or not.
 The shot ID is 0 for the first fire after reset and rises by one per fire.
 Dither and shot ID are valid with the fire and held until the next one.
 
@@ -364,6 +367,3 @@ of its second frame, from the debt that the first frame leaves.
   (the bench uses 255). Above 184 the gate end could lie past the timeout,
   events after ``seq_acq`` falls would be discarded and a new fire would
   close any shot still open.
-* ``reg_run`` reseeds the LFSR whenever no frame is acquiring, also between
-  frames of a running acquisition. ``mdt_seq`` cannot tell a RUN that takes
-  effect from one that is ignored.

@@ -79,7 +79,8 @@ undefined      PSLVERR, data 0          PSLVERR, nothing changes
 RO             value                    PSLVERR, nothing changes
 RW             value                    merged with PSTRB, then checked
 W1C            value                    bits set in PWDATA and enabled by
-                                        PSTRB are cleared
+                                        PSTRB are cleared, bits 31:6 must be
+                                        zero
 WO (CMD)       0                        bits enabled by PSTRB are the command
 WO (TPL_DATA)  0                        sample written when PSTRB[1:0] = 11
 ============== ======================== =====================================
@@ -93,6 +94,8 @@ Undefined offsets and read-only registers answer PSLVERR whatever PSTRB
 holds.
 
 The legality check applies to the 32-bit value the register would take.
+For CMD, IRQ_STATUS and TPL_DATA the bytes that PSTRB disables count as
+zero, so PWDATA 0x00018000 with PSTRB = 0011 writes -32,768 to TPL_DATA.
 Bits above a field must be zero, and a FIR coefficient must lie in -2,048 to
 2,047 (bits 31:11 all equal). TPL_DATA must have bits 31:16 zero or bits
 31:15 all ones, which is the sign extension of a negative sample, and a

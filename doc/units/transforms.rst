@@ -861,3 +861,50 @@ No run of ``make sdf-sqnr``, ``sdf.edge`` or ``sdf.bound_edge`` set
 ``sdf.bitexact``, ``sdf.reset_mid``, ``sdf.tpl_asat``, ``sdf.edge``,
 ``sdf.auto_toggle``, ``sdf.bound_edge`` and ``sdf.product_sat`` with the
 model without a mismatch.
+
+The requirement names no template. The 55 dB target holds for a 256-sample
+random binary template at +-32,767 on full-scale random MULTI_EVENT
+histograms with AUTO set, on the worst of five histograms per size in
+``make sdf-sqnr`` and on the worst of 200 histograms at 2,048 points in
+``make sqnr-templates`` below. The precision depends on the template,
+because the product bound P = S min(S_t, T_pk 2^H_t) of the Interface
+Specification, section 9.1, is lowered only where the template spectrum is
+spread. A template whose spectrum sits in a few bins has T_pk 2^H_t near or
+above S_t, so the product shift drops as many bits as with P = S S_t.
+Periodic templates and codes of a few long chips therefore reach less, down
+to 48.4 dB for a period-2 template at 2,048 points and 27.6 dB at 256
+points, on the worst of 200 histograms.
+
+The following table gives the correlation SQNR per template class measured
+by ``make sqnr-templates`` (outside CI) with seed 1 on commit eca2663. It
+runs the bit-exact model ``dv/model/sdf_fixed.py`` with AUTO set on
+200 full-scale random MULTI_EVENT histograms (counts 0 to 4,095), each
+class taking the first N bins of the same histograms, and 40 templates of
+256 samples at +-32,767 per class, five histograms per template. A
+balanced code holds equal numbers of positive and negative chips in random
+order, and a periodic template starts at a random phase. The SQNR of a
+histogram is that of ``sdf.sqnr``, and the pooled figure sums the error
+energies and the energies of the float64 correlation over all 200
+histograms. The target fails when the random binary class reads below
+55 dB on its worst histogram at 2,048 points, and has no other threshold.
+
+================================== ===== ============ ============
+Template                           N     worst of 200 pooled
+================================== ===== ============ ============
+random binary                      2,048 58.1 dB      64.7 dB
+balanced code, 32 chips of 8 bins  2,048 55.1 dB      57.5 dB
+balanced code, 16 chips of 16 bins 2,048 53.7 dB      56.5 dB
+period 2                           2,048 48.4 dB      54.9 dB
+period 4                           2,048 50.6 dB      55.2 dB
+period 2                           256   27.6 dB      72.9 dB
+================================== ===== ============ ============
+
+At 256 points a period-2 template of 256 samples puts the whole correlation
+into one frequency bin, whose amplitude is the random spectrum component of
+the histogram at N/2. The worst figures come from the histograms whose
+component there is small, so they vary strongly with the histograms drawn.
+The random binary template is not zero-sum, and its correlation holds the
+histogram mean times the template sum, which adds signal to most runs and
+raises its pooled figure above those of the balanced codes. No run of
+``make sqnr-templates`` set ``asat``, and the gain g was -23 at 2,048
+points in every class.

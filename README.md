@@ -114,6 +114,7 @@ The following table lists the make targets.
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units in `dv/mutants/enabled_units.txt`, each applied to a copy and run against its cases in `dv/mutants/cases.tsv`, after one run of those cases on an unmutated copy; a kill needs a case that passed there; each copy is verilated from its own source, and its compile takes the objects that its fault leaves unchanged from the compiler cache |
 | `make formal` | SymbiYosys proofs of the increment merge, of buffer ownership and template reads, and of the pile-up saturation invariants (`make formal-hst`, `make formal-sch`, `make formal-pil`) |
 | `make sdf-sqnr` | correlation SQNR per transform size, worst of five histograms, and the low-count figures |
+| `make sqnr-templates` | the correlation SQNR of the bit-exact transforms model per template class (random binary, balanced codes of long chips, periodic templates) on 200 full-scale random histograms, worst and pooled; fails on a crash, a missing figure or the random binary class below 55 dB at 2,048 points (outside CI) |
 | `make chain-bound`, `make coded-study` | the statistical error bound of the transform chain against the bit-exact chain model, and the lane model's study of an exact refinement of CODED selections on the stimulus of the CODED top-level cases, which the RTL does not have yet (Lane Model Notes, section 6; outside CI) |
 | `make top-latency` | latency of every frame of the latency cases |
 | `make synth`, `make synth-report`, `make sta` | the OpenROAD flow's synthesis from `syn/config.mk`, area per unit (with `MDT_UNIT` set, the totals of a run of that unit or layout block), and OpenSTA at the slow and fast corners before placement, with recovery on an ideal reset net (outside CI) |
@@ -142,7 +143,7 @@ RTL.
 |---|---|---|---|
 | Latency at 2,048 bins in either mode, from the last accepted timestamp to the last AXI write response (the frame record's) | at most 21,500 cycles | PULSE: 21,197 cycles worst (dark last shot), 20,799 (late foreign photon). CODED: 20,789 cycles worst (coded_mask_2048_multi, first frame with its template job). Seed 1 on commit 955dc2c (release RTL), and the same figures in the earlier runs (PULSE with seeds 3 to 6 on commit 590c61c, both modes with seed 1 on commit 557ebcd) | `make top-latency` (cases of `make test-top`) |
 | Latency at 512 bins in either mode, from the last accepted timestamp to the last AXI write response | at most 6,000 cycles | PULSE: 5,837 cycles worst (dark last shot). CODED: 5,565 cycles worst (coded_short, first frame with its template job), 5,432 (coded_mask_512_multi). With three dark shots at the end of each frame, 7,234 cycles (worst of four frames, known issue K3). Seed 1 on commit 955dc2c (release RTL), and the same figures in the earlier runs (PULSE with seeds 3 to 6 on commit 590c61c, both modes with seed 1 on commit 557ebcd) | `make top-latency` (cases of `make test-top`) |
-| Correlation SQNR against float64 on full-scale random histograms, 256-chip random binary template | at least 55 dB at every FFT size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms, bench seed 1, commit fb77241, and the same figures on commits 955dc2c and 4517482 | `make sdf-sqnr` |
+| Correlation SQNR against float64 on full-scale random MULTI_EVENT histograms with AUTO set, 256-sample random binary template at +-32,767 (the requirement names no template) | at least 55 dB at every FFT size | 68.4, 64.9, 60.8 and 59.0 dB at 256, 512, 1,024 and 2,048 points, worst of five histograms, bench seed 1, commit fb77241, and the same figures on commits 955dc2c and 4517482. 58.1 dB at 2,048 points, worst of 200 histograms with 40 templates (pooled 64.7 dB), seed 1 of `make sqnr-templates` on the bit-exact model, commit eca2663. Periodic templates and codes of a few long chips reach less: worst of 200 histograms at 2,048 points 55.1 dB with balanced codes of 32 chips of 8 bins, 53.7 dB with 16 chips of 16 bins, 48.4 and 50.6 dB with period 2 and period 4, and 27.6 dB with period 2 at 256 points (Transforms datasheet, section 9) | `make sdf-sqnr`, `make sqnr-templates` |
 | Correlation SQNR, 2,048-bin low-count histograms (400 shots, 50-photon echo) | none | 45.0 dB MULTI_EVENT, 68.7 dB FIRST_PHOTON, commits fb77241, 955dc2c and 4517482 | `make sdf-sqnr` |
 | Pile-up output against float64 | within 2 LSB | 1.033 LSB worst over the 359,220 live bins compared at the unit outputs (seed 1, commit 955dc2c, release RTL), 1.027 LSB over 354,736 bins on commit 06b1ab9. 1.065 LSB over every pair at S = 4,095 in the bench's model of the arithmetic (both commits) | `make run-pil.sweep` (part of `make test-pil`) |
 | Events lost at 16 channels, one event per 4 cycles each with 4-event bursts, all on one bin | none | none in the `hst` cases at the specified rate and in `top.rate_burst` (1,920 events a frame on each of the 16 channels). Seed 1 on commit 955dc2c (release RTL), seeds 3 to 6 on commit 590c61c (`top.rate_burst`) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
