@@ -956,10 +956,12 @@ package mdt_ref_pkg;
     // records of a channel may be missing, never reordered or changed.
     function void check_channel_records(logic [127:0] recs[$], int dropped);
       int got[NC];
+      int lane_last[2];
       for (int c = 0; c < NC; c++) got[c] = 0;
+      lane_last = '{-1, -1};
       foreach (recs[i]) begin
         logic [127:0] r;
-        int c;
+        int c, lane;
         r = recs[i];
         c = rec_chan(r);
         if (rec_type(r) != MDT_REC_TYPE_ECHO && rec_type(r) != MDT_REC_TYPE_NONE)
@@ -968,6 +970,19 @@ package mdt_ref_pkg;
           dv_fail($sformatf("frame %0d: record of frame %0d inside it", frame_no, rec_frame(r)));
         if (!cfg.chen[c])
           dv_fail($sformatf("frame %0d: record of disabled channel %0d", frame_no, c));
+
+        // channel order per lane
+        lane = popcount(int'(cfg.chen) & ((1 << c) - 1), NC) % 2;
+        if (c < lane_last[lane])
+          dv_fail($sformatf(
+                  "frame %0d lane %0d: record of ch%0d after ch%0d, channel order broken",
+                  frame_no,
+                  lane,
+                  c,
+                  lane_last[lane]
+                  ));
+        lane_last[lane] = c;
+
         while (dropped > 0 && got[c] < expect_recs[c].size() && expect_recs[c][got[c]] != r)
         got[c]++;
         if (got[c] >= expect_recs[c].size())

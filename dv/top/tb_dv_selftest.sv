@@ -832,6 +832,14 @@ module tb_dv_selftest;
     expect_fail_end("interpolated range");
     recs[2][MDT_REC_RANGE_LSB+:19] = 12672;
 
+    // with channel 1 enabled too, channels 0 and 2 share lane 0, so the
+    // order 0, 2, 0 breaks the lane order
+    expect_fail = "channel order broken";
+    model.cfg.chen = 16'h0007;
+    model.check_records(recs, frame_rec, 0, 0, 1);
+    expect_fail_end("channel order within a lane");
+    model.cfg.chen = 16'h0005;
+
     expect_fail = "saturated bins";
     frame_rec[MDT_FREC_SAT_LSB+:16] = 0;
     model.check_records(recs, frame_rec, 0, 0, 1);
