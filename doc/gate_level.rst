@@ -126,8 +126,9 @@ The Icarus frames run starts every flip-flop without reset and every SRAM
 word at a random 0 or 1, as the RTL run does with Verilator's random
 initial values. ``dv/gls/gls_init.py`` lists the ``sg13g2_dfrbpq`` cells
 whose ``RESET_B`` is tied to a tie-high cell and the macros of the netlist,
-and writes an include for the testbench into ``$(BUILD)/gls``. On the final
-netlist it lists 82,926 flip-flops and 47,104 words in 73 macros. The
+and writes an include for the testbench into ``$(BUILD)/gls``. On the
+netlist of commit 6125930 it lists 82,926 flip-flops and 47,104 words in
+73 macros. The
 frames run passes ``+gls_seed``, and the testbench prints the count and
 the seed on a ``GLS random start values`` line. The reset run gets no
 seed, so it still starts from X, and the testbench stops if a reset check
@@ -141,8 +142,8 @@ net and all its loads, and flip-flops that share a ``D`` net start with the
 same value. The macro words and read registers are written directly in the
 behavioural cores.
 
-Without the random start the final netlist stopped the frames run on
-cycle 2,494 with ``m_axi_awvalid`` unknown. The sorted segment registers
+Without the random start the netlist of commit 4517482 stopped the frames
+run on cycle 2,494 with ``m_axi_awvalid`` unknown. The sorted segment registers
 of the background estimate (``pil_sorted`` in ``mdt_pil_bg``) have no
 reset. The RTL ignores the slots that have not been written
 (``slot >= pil_kept_base``), but synthesis merged that test into the
@@ -199,23 +200,29 @@ Both frames give every record and the frame record bit-exact, 24 records
 in the PULSE frame and 29 in the CODED frame, with a stall count of 0, and
 ``make gls`` ended with 2 passed, 0 failed after 2,726 s.
 
-The following table gives ``make gls`` on the netlist of commit 4517482
-(839,777 cells with 73 SRAM macros), the first run with the random start
-values of section 3.1 (seed 1), on the shared machine beside three layout
-runs.
+The following table gives ``make gls`` on the netlist of commit 6125930
+(838,124 cells with 73 SRAM macros, Synthesis and Timing, section 2.5),
+whose RTL is the present RTL with a reset stage in every unit, with the
+random start values of section 3.1 (seed 1) and the testbench of commit
+ad14c66, on an 8-core machine beside other simulations.
 
 =============== ======== ======= ========== ==================================
 Check           Run      Cycles  Wall time  Result
 =============== ======== ======= ========== ==================================
-``gls.reset``   Icarus   1,037   102 s      pass
-``gls.frames``  Icarus   8,769   1,138 s    pass
+``gls.reset``   Icarus   1,038   116 s      pass
+``gls.frames``  Icarus   8,770   1,245 s    pass
 =============== ======== ======= ========== ==================================
 
 Both frames give every record and the frame record bit-exact, 24 records
 in the PULSE frame and 29 in the CODED frame, with a stall count of 0.
-``make gls`` ended with 2 passed, 0 failed after 1,440 s, which includes
-the RTL run for the expected records and two Icarus builds of about
-55 s each.
+``make gls`` ended with 2 passed, 0 failed after 1,529 s, which includes
+the RTL run for the expected records and the Icarus build of 63 s. The
+reset check sees ``pready`` and ``m_axi_bready`` low on edges 2 to 4 after
+the release and high on edge 5, the other control outputs low, and
+STATUS.SWEEP high in a read ending on edge 1,027 and low in one ending on
+edge 1,030, as Interface Specification, section 3.1, gives them. The same
+runs on the netlist of commit 4517482, before the unit reset stages,
+passed with 1,037 and 8,769 cycles and the earlier reset edges.
 
 4.1 Unknowns from the Feedback Memories
 ---------------------------------------

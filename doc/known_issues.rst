@@ -24,8 +24,8 @@ K3    The latency target is measured from the last accepted timestamp, so
       Frames whose last shot takes an event stay within the target
       (``top.dark_last_512``).
 K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
-      time, because the full design (839,777 cells, 20.66 mm2 with the SRAM
-      macros, ``make synth`` on commit 4517482) is far above what the flow routes in a few
+      time, because the full design (838,124 cells, 20.66 mm2 with the SRAM
+      macros, ``make synth`` on commit 6125930) is far above what the flow routes in a few
       hours. All twelve blocks of the transforms (plan engine, two
       control blocks, four feedback stages and four twiddle slots) meet
       every layout target, and their RTL has changed since only by the
@@ -48,7 +48,7 @@ K6    Layout covers part of the design. ``make pnr`` lays out one unit at a
       path from ``seq_acq`` through hold buffers of the 0 ns input
       minimum. Its inputs from flip-flops of ``mdt_seq`` and ``mdt_hst``
       qualify for the flop-input class, which is not set for them yet
-      (the checks of ``make sta`` do not cover ``mdt_tdc``), and no
+      (the flop-input checks of ``make sta`` do not cover ``mdt_tdc``), and no
       further run has been made. ``mdt_hst`` missed by 1.793 ns and 1.051 ns on the recovery of
       the unit reset in its first two runs. Its third run, with the reset
       stage, had -1.93 ns after global routing on the combinational drain
@@ -182,9 +182,11 @@ K13   The gate-level frames test passes only with random start values.
       only the threshold decides a candidate. ``make gls`` therefore starts
       the 82,926 flip-flops without reset and every SRAM word of the frames
       test from random values, as the RTL run does, and then passes with
-      every record bit-exact (Gate-Level Simulation, section 3.1). Only
-      seed 1 of these start values has run, and the reset test still
-      starts from X.
+      every record bit-exact (Gate-Level Simulation, section 3.1), on
+      that netlist and on the netlist of commit 6125930. Only seed 1 of
+      these start values has run, and the reset test still starts from
+      X. The frames test has not been run from X on the netlist of commit
+      6125930.
 K14   ``make check-seeds`` has not run on the bench of the final commit.
       It passed on commit ff43497 (271 passed, 0 failed, 3 known failures
       with their signatures, 92 minutes), whose RTL is the final RTL. The
@@ -233,13 +235,14 @@ that are not failures of a stated target.
   with the seven-pulse code the 50-photon echo was found in 6 of 12
   MULTI_EVENT channels and in none of the 12 FIRST_PHOTON channels.
 - Hold is not met with ideal clocks before placement (``make sta`` on
-  commits cac5787 and 4517482: worst -0.981 ns at the slow corner and
-  -0.524 ns at the fast corner, at SRAM data-in pins). It is left to the
-  repair after clock-tree synthesis. For the same reason removal at the
-  reset pins is below 0 ns at the fast corner (-0.083 ns worst, every pin
-  reached from the synchronizer), which is left to the layout runs, and the
-  reset tree of ``mdt_top`` is in no layout run (Synthesis and Timing,
-  sections 3.3 and 3.6).
+  commits cac5787, 4517482 and 6125930: worst -0.981 ns at the slow corner
+  and -0.524 ns at the fast corner, at SRAM data-in pins). It is left to
+  the repair after clock-tree synthesis. For the same reason removal at the
+  reset pins is below 0 ns at the fast corner (-0.083 ns worst on commit
+  6125930, at the 18 unit reset stages and at every pin behind them), which
+  is left to the layout runs, and the wires from the synchronizer to the
+  unit reset stages in ``mdt_top`` are in no layout run (Synthesis and
+  Timing, sections 3.3 and 3.7).
 - The block's flops keep their random initial values up to the first rising
   edge in reset when the reset synchronizer's output starts low, so no check
   of the top-level testbench looks at that edge. Its TDC contract checker

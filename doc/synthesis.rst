@@ -238,43 +238,45 @@ differences, up to 893 cells in ``mdt_sch``, therefore come from the
 mapping and not from the logic. The synthesis took 100 minutes on the
 shared machine. Section 3.6 gives the timing of this netlist.
 
-2.5 Final RTL
--------------
+2.5 Present RTL
+---------------
 
 Since commit cac5787 the RTL has changed in ``mdt_sch`` and ``mdt_seq``
 (a STOP cancels every prepared frame not yet fired, and a template job on
 a lane with no channel is flushed), in ``mdt_reg`` and ``mdt_reg_stat``
-(CLR_STAT copies every counter into its SNAP_* register), and by signal
-renames that ``make equiv-names`` proves equivalent. The following table
-gives every unit of commit 4517482, measured by ``make synth`` and ``make
-synth-report`` on a clean export of the commit. The synthesis took 51
-minutes beside three layout runs.
+(CLR_STAT copies every counter into its SNAP_* register, and a RUN taken
+in the reset sweep is held), in ``mdt_hst`` (the drain status is a
+register), by a local reset stage in every unit (``mdt_rst_stage``), and
+by signal renames that ``make equiv-names`` proves equivalent. The
+following table gives every unit of commit 6125930, whose RTL is the
+present RTL, measured by ``make synth`` and ``make synth-report`` on a
+clean export of the commit. The synthesis took 30 minutes.
 
 ======== ========= ======= =============== ========== ====== ================
 Unit     Instances   Cells Cell area (um2) Flip-flops Macros Macro area (um2)
 ======== ========= ======= =============== ========== ====== ================
-mdt_tdc          1  30,097         630,560      7,052      0                0
-mdt_hst          1  19,192         342,101      2,963     32        4,485,846
-mdt_seq          1   1,056          19,969        229      0                0
-mdt_sch          1  13,284         200,549      1,616      0                0
-mdt_pil          2  56,797         843,557      5,906      0                0
-mdt_fir          2  92,381       1,238,460      6,564      0                0
-mdt_ffw          2 241,640       3,533,615     25,298     16          997,347
-mdt_xsp          2  28,477         370,558      1,788      4          626,731
-mdt_fiv          2 249,003       3,635,282     25,284     16        1,232,277
-mdt_pk           2  93,859       1,712,137     16,998      0                0
-mdt_wr           1   7,870         200,006      2,271      4          385,067
-mdt_reg          1   6,118         114,808      1,087      1           88,482
+mdt_tdc          1  30,136         629,164      7,053      0                0
+mdt_hst          1  18,769         336,303      2,966     32        4,485,846
+mdt_seq          1   1,089          20,426        230      0                0
+mdt_sch          1  11,194         200,331      1,617      0                0
+mdt_pil          2  56,604         840,895      5,908      0                0
+mdt_fir          2  92,180       1,236,811      6,566      0                0
+mdt_ffw          2 242,707       3,543,035     25,300     16          997,347
+mdt_xsp          2  28,515         370,979      1,790      4          626,731
+mdt_fiv          2 248,727       3,638,216     25,286     16        1,232,277
+mdt_pk           2  94,091       1,716,909     17,000      0                0
+mdt_wr           1   7,919         199,846      2,272      4          385,067
+mdt_reg          1   6,190         116,259      1,089      1           88,482
 top glue         -       3             105          2      0                0
-total            - 839,777      12,841,708     97,058     73        7,815,749
+total            - 838,124      12,849,279     97,079     73        7,815,749
 ======== ========= ======= =============== ========== ====== ================
 
-The block is 20.66 mm2, of which 12.84 mm2 are standard cells, and has
-2,761 cells and 232 flip-flops more than at commit cac5787. ``mdt_reg``
-grows by 1,043 cells and 224 flip-flops with the SNAP_* registers, and
-``mdt_sch`` by 1,770 cells and 8 flip-flops with the STOP cancel and the
-flush. The other differences
-come from the mapping.
+The block is 20.66 mm2, of which 12.85 mm2 are standard cells. Against
+commit 4517482 (839,777 cells, 97,058 flip-flops) it has 1,653 cells
+fewer and 21 flip-flops more. The 18 flip-flops of the unit reset stages
+(one per unit, six units in each lane) account for most of the flip-flops,
+and the cell counts differ mainly by the mapping (``mdt_sch`` has 2,090
+cells fewer at the same flip-flop count plus one).
 
 3 Timing before Placement
 =========================
@@ -413,60 +415,93 @@ that resets to 0 with an inverter on its output, and this is how bit 12 of
 the unit has no timing path, so it passes and is counted separately. Any other cell between fails the check,
 and so does an input that is missing from the netlist.
 
-3.3 Synchronized Reset
-----------------------
+3.3 Reset Tree
+--------------
 
-``mdt_rst_sync`` in ``mdt_top`` releases the reset of every unit from its
-second flip-flop, so the reset pins are timed against ``clk`` like data
-pins. After the reports of section 3, ``make sta`` turns on recovery and
-removal checks and times every path from that flip-flop to an
-asynchronous pin it reaches, at both corners.
+``mdt_rst_sync`` in ``mdt_top`` releases the reset from its second
+flip-flop. That flip-flop drives the local reset stage of every unit
+(``mdt_rst_stage``, one flip-flop with its data input tied high), and each
+stage drives the reset pins of its own unit, so a unit leaves reset one
+edge after the synchronizer. The 18 stages (six units at the top and six
+in each lane) are the only loads of the synchronizer output. Every reset
+pin is therefore timed against ``clk`` like a data pin, in two parts: from
+the synchronizer to the stages, and from each stage to the pins of its
+unit. After the reports of section 3, ``make sta`` turns on recovery and
+removal checks and times both parts at both corners.
 
-Before placement that flip-flop drives every reset pin of the block on one
-net with no buffer. The load (74 pF at the slow corner on the netlist of
-section 2.4) is far beyond the 0.3 pF at which the Liberty tables of
-``sg13g2_dfrbpq_1`` end, so the delay that OpenSTA would extrapolate says
-nothing about the logic. The net is therefore made ideal, as the clock net
-is before the tree is built. The output flip-flop of the synchronizer is
-given the clock-to-output delay and output transition of the
-synchronizer's first flip-flop, which is the same cell driving one
-flip-flop input, and the net has no wire delay because no parasitics are
-read. OpenSTA ignores ``set_ideal_network``, so the values
-are set with ``set_assigned_delay`` and ``set_assigned_transition``. A cell
-between the synchronizer and the reset pins keeps its own delay and load,
-and each one is listed in the output. The check therefore times the logic
-and the clock relation of every reset path and not the missing buffer tree.
-
-The following table gives the rules of the check.
+The tree is traced from its root, the output flip-flop of
+``mdt_rst_sync``. A unit reset stage is a flip-flop on ``clk`` whose
+asynchronous pin is reached from the root and whose output reaches other
+asynchronous pins. The rules of the following table apply to every
+asynchronous pin of a clocked register.
 
 =================================== =========================================
 Item                                Rule
 =================================== =========================================
-recovery at every reset pin reached slack at least ``STA_MARGIN`` (3 ns) at
-from ``mdt_rst_sync``               both corners, the margin of the register
-                                    paths
+source of each reset pin            the root directly (the stages among
+                                    them) or the output of exactly one
+                                    stage, and no other source. A pin reset
+                                    from a port, from logic or from a
+                                    flip-flop that is not a stage fails, and
+                                    so does a pin behind two stages in a row
+                                    or with two sources
+stage data input                    tied high, any other driver fails
+sense                               with the root and every stage output held
+                                    at its asserted value (0 on ``Q``, 1 on
+                                    ``Q_N``), each pin they drive is at its
+                                    active level, any other value fails
+recovery at every reset pin         slack at least ``STA_MARGIN`` (3 ns) at
+                                    both corners, from the root to the pins
+                                    it reaches and from each stage to the
+                                    pins behind it
 removal at the same pins            worst slack and pins below 0 ns listed,
                                     no rule before placement
 recovery and removal checks         one of each at every reset pin reached,
-                                    unless its flip-flop has no clock (that
-                                    pin is listed by section 3.1)
-asynchronous pins not reached from  inside ``mdt_rst_sync`` or tied to the
-``mdt_rst_sync``                    inactive level, any other fails
+                                    counted per source, unless its flip-flop
+                                    has no clock (that pin is listed by
+                                    section 3.1)
+asynchronous pins reached from no   inside ``mdt_rst_sync`` or tied to the
+source                              inactive level, any other fails
 =================================== =========================================
 
-The margin is that of the register paths because the reset tree, like the
+Before placement each reset net is one net with no buffer. The load of a
+stage output (up to 3,092 pins, in ``mdt_tdc``) is far beyond the 0.3 pF at
+which the Liberty tables of ``sg13g2_dfrbpq_1`` end, so the delay that
+OpenSTA would extrapolate says nothing about the logic. These nets are
+therefore made ideal, as the clock net is before the tree is built. The
+synchronizer output and every stage output are given the clock-to-output
+delay and output transition of the synchronizer's first flip-flop, which is
+the same cell driving one flip-flop input. A stage of another lib cell
+takes the flip-flop of its own lib cell with the smallest load in the
+design, and the check stops if there is none. No net has a wire delay
+because no parasitics are read. OpenSTA ignores ``set_ideal_network``, so
+the values are set with ``set_assigned_delay`` and
+``set_assigned_transition``. A cell between a source and its reset pins
+keeps its own delay and load, and each one is listed in the output. The
+check therefore times the logic and the clock relation of every reset path
+and not the missing buffer trees.
+
+The margin is that of the register paths because the reset trees, like the
 clock tree, must fit in the period after placement. Removal has no rule
 for the same reason as hold in section 3. With ideal clocks the 0.25 ns
-uncertainty is larger than the clock-to-output delay of the synchronizer
-minus the removal time at the fast corner, and the missing reset tree can
-only add delay to these paths.
+uncertainty is larger than the clock-to-output delay of a stage minus the
+removal time at the fast corner, and the missing trees can only add delay
+to these paths.
 
-The check does not cover the reset tree itself: its insertion delay and
-transition, the load it puts on the synchronizer, its skew against the
-clock tree and removal with both trees built. These are timed only in the
-layout run of each unit from its ``rst_n`` port (Layout document, section
-3), and ``mdt_top`` itself, with the tree from the synchronizer to the
-units, has no layout run.
+With ``MDT_UNIT`` set to a unit, ``make sta`` times the netlist of ``make
+synth`` for that unit alone (``results/ihp-sg13g2/<MDT_UNIT>/base`` in
+``FLOW_DIR``). The root is then the unit's ``rst_n`` port, with the input
+delay that the SDC gives it, and the same rules apply. The flop-driven
+inputs of section 3.2 are not checked in such a run, because their drivers
+lie outside the netlist, and the false path from ``rst_n`` of section 3.1
+belongs to the top only. A layout block of the transforms, whose top module
+has another name, is refused.
+
+The check does not cover the reset trees themselves: their insertion delay
+and transition, their skew against the clock tree and removal with both
+trees built. These are timed only in the layout run of each unit (Layout
+document, section 3), and ``mdt_top`` itself, with the wires from the
+synchronizer to the stages, has no layout run.
 
 3.4 Check Cases
 ---------------
@@ -475,48 +510,81 @@ units, has no layout run.
 gate-level cases in ``dv/tests/cases/sta`` with the shipped SDC, at the slow
 corner. The cases hold stand-ins of ``mdt_sch``, ``mdt_reg``, ``mdt_wr``,
 ``mdt_pk`` (flip-flops for every flop input of ``mdt_wr``) and the RAM
-wrappers. ``make sta`` runs it first and stops if any case gives another
+wrappers, with and without unit reset stages, and the ``unit_*`` cases
+read one stand-in alone as in a run with ``MDT_UNIT`` set. ``make sta`` runs it first and stops if any case gives another
 result than the one in the following table, and ``make check`` runs it on
 its own. It needs OpenSTA and the Liberty views of the PDK and fails
 without them.
 
-=============== =========================================== ==============
-Case            Change from the straight wiring             Result
-=============== =========================================== ==============
-clean           none                                        pass
-unread          none, bit 1 of ``sch_wr_frame`` is tied low
-                and not read by ``mdt_wr``                  pass
-buffered        buffer in ``mdt_top`` before ``sch_busy``   pass
-gated           AND gate in ``mdt_top`` before ``sch_busy`` fail
-bus_gated       AND gate in ``mdt_top`` before bit 1 of
-                ``reg_ring_base``                           fail
-tied            one bit of ``pk_rec_data`` from a tie cell
-                through a buffer, ``reg_ring_size`` tied
-                to 1                                        pass
-inverted        ``sch_running`` from an inverter in
-                ``mdt_sch``                                 pass
-unclocked       one ``mdt_reg`` flip-flop clocked by
-                ``psel``                                    fail
-loop            combinational loop in ``mdt_reg``           fail
-raw_reset       ``mdt_reg`` takes ``rst_n`` directly        fail
-reset           none, recovery checked                      pass
-reset_delay     18 delay cells before the reset of
-                ``mdt_reg``, recovery 1.7 ns                fail
-reset_other     ``mdt_reg`` takes ``psel`` as its reset     fail
-waived          as unclocked, with two waivers              pass
-stale           as clean, with a waiver that matches
-                nothing                                     fail
-bist_waived     one single-port and one two-port SRAM
-                macro, BIST inputs from a flip-flop,
-                waived by cell set                          pass
-bist_other_cell as bist_waived, the set of the ``A_BIST``
-                waivers without the two-port macro, whose
-                pins of the same names stay unwaived        fail
-bist_stale      as bist_waived, the set also names a macro
-                that is not in the netlist                  fail
-wildcard        a waiver without a cell set that uses
-                ``*``                                       error
-=============== =========================================== ==============
+================= =========================================== ======
+Case              Change from the straight wiring             Result
+================= =========================================== ======
+clean             none                                        pass
+unread            none, bit 1 of ``sch_wr_frame`` is tied low
+                  and not read by ``mdt_wr``                  pass
+buffered          buffer in ``mdt_top`` before ``sch_busy``   pass
+gated             AND gate in ``mdt_top`` before ``sch_busy`` fail
+bus_gated         AND gate in ``mdt_top`` before bit 1 of
+                  ``reg_ring_base``                           fail
+tied              one bit of ``pk_rec_data`` from a tie cell
+                  through a buffer, ``reg_ring_size`` tied to
+                  1                                           pass
+inverted          ``sch_running`` from an inverter in
+                  ``mdt_sch``                                 pass
+unclocked         one ``mdt_reg`` flip-flop clocked by
+                  ``psel``                                    fail
+loop              combinational loop in ``mdt_reg``           fail
+raw_reset         ``mdt_reg`` takes ``rst_n`` directly        fail
+reset             none, recovery checked                      pass
+reset_delay       18 delay cells before the reset of
+                  ``mdt_reg``, recovery 1.7 ns                fail
+reset_other       ``mdt_reg`` takes ``psel`` as its reset     fail
+waived            as unclocked, with two waivers              pass
+stale             as clean, with a waiver that matches
+                  nothing                                     fail
+reset_no_stage    none, the count line and no pin behind a
+                  stage                                       pass
+stage             ``mdt_reg`` behind its own stage
+                  (``sg13g2_dfrbp_1``)                        pass
+stage_q           as stage, with ``sg13g2_dfrbpq_1`` and D
+                  from a tie cell                             pass
+stage_every_unit  every unit behind its own stage, four
+                  stages and 15 pins behind them              pass
+stage_inverted    ``mdt_sch`` reset from ``Q_N`` of its stage
+                  through an inverter                         pass
+stage_qn          ``mdt_reg`` reset straight from ``Q_N`` of
+                  its stage                                   fail
+stage_q_inverted  ``mdt_reg`` reset from ``Q`` of its stage
+                  through an inverter                         fail
+stage_chain       two stages in a row in ``mdt_reg``          fail
+stage_data        stage D from a gate of two ports            fail
+stage_low         stage D from a tie-low cell                 fail
+stage_two_sources a reset pin from a gate of the stage and
+                  the synchronizer                            fail
+stage_pair        a reset pin from a gate of two stages       fail
+stage_delay       18 delay cells between the stage and one
+                  reset pin, recovery 1.7 ns                  fail
+flop_reset        a reset pin from a flip-flop whose own
+                  reset is tied high                          fail
+stage_unclocked   the stage clocked by ``psel``, so it is no
+                  stage                                       fail
+unit_stage        ``mdt_reg`` with its stage as the top of a
+                  unit run                                    pass
+unit_no_stage     ``mdt_reg`` without a stage in a unit run   pass
+unit_stage_chain  two stages in a row in a unit run           fail
+unit_port_reset   a reset pin from ``psel`` in a unit run     fail
+unit_two_sources  a reset pin from a gate of ``rst_n`` and
+                  the stage in a unit run                     fail
+bist_waived       one single-port and one two-port SRAM
+                  macro, BIST inputs from a flip-flop, waived
+                  by cell set                                 pass
+bist_other_cell   as bist_waived, the set of the ``A_BIST``
+                  waivers without the two-port macro, whose
+                  pins of the same names stay unwaived        fail
+bist_stale        as bist_waived, the set also names a macro
+                  that is not in the netlist                  fail
+wildcard          a waiver without a cell set that uses ``*`` error
+================= =========================================== ======
 
 3.5 Results of Commit ee5c25d
 -----------------------------
@@ -641,45 +709,76 @@ Bit 12 of ``reg_ring_size`` reaches ``mdt_wr`` through an
 value of RING_SIZE (4,096) sets that bit (section 3.2). Before the check
 accepted inverters it failed on this bit alone.
 
-3.7 Results of Commit 4517482
+3.7 Results of Commit 6125930
 -----------------------------
 
 The following table gives ``make sta`` with the checks of sections 3.1 to
-3.3 on the netlist of section 2.5. Slacks are in ns.
+3.3 on the netlist of section 2.5, whose RTL is the present RTL. Slacks are
+in ns. The target took 95 s for both corners, its self-test included.
 
 ======================================= ================ ================
 Figure                                  Slow             Fast
 ======================================= ================ ================
-setup, ``in2out`` (``penable`` to       1.591            1.976
+setup, ``in2out`` (``penable`` to       1.827            2.073
 ``pslverr``)
-setup, ``in2reg`` (``paddr[2]`` to      3.996            5.902
+setup, ``in2reg`` (``paddr[2]`` to      4.127            5.961
 ``mdt_reg`` ``reg_wv``)
-setup, ``reg2out`` (``mdt_reg``         4.347            6.028
+setup, ``reg2out`` (``mdt_reg``         4.618            6.142
 ``reg_wv`` to ``pslverr``)
-setup, ``reg2reg`` (``mdt_reg``         3.695            9.014
+setup, ``reg2reg`` (``mdt_reg``         3.707            9.015
 template macro to ``reg_scan_abs_s2``)
 register paths under 3 ns               none             none
 hold, worst (``mdt_xsp`` ``tpl_low_q``  -0.981           -0.524
 to the template macro ``A_DIN``)
-hold, endpoints below zero              3,381            85,334
-register input pins checked             207,868          207,868
+hold, endpoints below zero              3,337            85,342
+register input pins checked             207,910          207,910
 ports without a delay                   0                0
 unclocked pins, multiple clocks, loops  0                0
 unconstrained endpoints                 6,642, waived    6,642, waived
 loads of ``rst_n``                      2, in            2, in
                                         ``mdt_rst_sync`` ``mdt_rst_sync``
-flop inputs of ``mdt_reg`` and          pass             pass
-``mdt_wr``
-asynchronous pins from the synchronizer 14,130           14,130
+flop inputs of ``mdt_reg`` and          3 and 452 bits,  3 and 452 bits,
+``mdt_wr``                              pass             pass
+reset pins from the synchronizer        18, the unit     18, the unit
+                                        reset stages     reset stages
+reset pins behind the 18 stages         14,133           14,133
+reset pins from elsewhere, inverted     0                0
 asynchronous pins tied inactive         82,926           82,926
-recovery, worst slack (ns)              11.806           12.068
-removal, worst slack (ns)               0.157            -0.083
+recovery from the synchronizer, worst   11.806           12.068
+recovery behind the stages, worst       11.806           12.068
+removal from the synchronizer, worst    0.157            -0.083
+removal behind the stages, worst        0.157            -0.083
 ======================================= ================ ================
 
 Every register path keeps the 3 ns margin at both corners, and every
-check passes. Hold and removal before placement are as on commit cac5787,
-for the reasons of sections 3.3 and 3.6. The 232 more reset pins are the
-SNAP_* registers and the cancel state of the scheduler.
+check passes. Each stage is an ``sg13g2_dfrbpq_1`` with its data input
+tied high, the same cell as the synchronizer's first flip-flop, which
+therefore models every ideal net (0.233 ns clock to output at the slow
+corner and 0.100 ns at the fast one). The stages drive from 48 reset pins
+(``mdt_xsp``) to 3,092 (``mdt_tdc``), with no cell between a stage and
+its pins and no pin taking a reset as data. Hold and removal before
+placement are as on commit cac5787, for the reasons of sections 3.3 and
+3.6, and removal is below 0 ns at every reset pin at the fast corner. The
+recovery and removal figures behind the stages equal those from the
+synchronizer because every net is modelled by the same cell and has no
+wire.
+
+The following table gives two unit runs of ``make sta`` with ``MDT_UNIT``
+set, each on the netlist of ``make synth`` for that unit alone at commit
+6125930, timed with the checks of commit 58e0e2f. Slacks are in ns, slow
+corner first. Both runs pass every check.
+
+=========== =========== ============== ============== ==============
+Unit        Pins behind Recovery from  Recovery       Removal
+            the stage   ``rst_n``      behind the     behind the
+                                       stage          stage
+=========== =========== ============== ============== ==============
+``mdt_reg`` 1,088       8.851, 8.972   11.806, 12.068 0.157, -0.083
+``mdt_tdc`` 3,092       8.851, 8.972   11.806, 12.068 0.157, -0.083
+=========== =========== ============== ============== ==============
+
+The recovery from ``rst_n`` starts from the input delay of 3.2 ns that the
+SDC gives that port in a unit run (section 3.2).
 
 4 Multiplier Mapping
 ====================

@@ -436,7 +436,9 @@ Each case resets the block, waits for the sweep, programs the settings and
 the ring, starts with RUN, reads records like firmware while the block runs,
 and ends with STOP and a wait for STATUS idle with both buffers FREE. Every
 record of every frame is compared bit-exactly with the model, in order per
-channel. The frame record is compared field by field (type, flags, count,
+channel, and the channels of each lane (the enabled channels dealt
+alternately to the two lanes) must appear in ascending order, each
+channel's records together. The frame record is compared field by field (type, flags, count,
 frame number, saturated bins, zero TDC drops where the rate is within the
 specification). At the end the number of fires must equal the first shot
 of the frame after the last frame record, so that a frame cut short
