@@ -387,12 +387,15 @@ proc write_reset_timing { path report margin unit } {
     }
   }
 
-  # Unit reset stages
+  # Unit reset stages, flip-flops only: a latch on the tree would pass the
+  # reset through while open
   set stages [dict create]
   set stage_of [dict create]
   set outputs [list $root $root_pin]
+  set flops [name_set [all_registers -edge_triggered]]
   foreach pin $root_ends {
-    if { ![dict exists $clocked [get_full_name $pin]] } {
+    if { ![dict exists $clocked [get_full_name $pin]]
+         || ![dict exists $flops [get_full_name [get_cells -of_objects $pin]]] } {
       continue
     }
     set cell [get_cells -of_objects $pin]
@@ -440,6 +443,19 @@ proc write_reset_timing { path report margin unit } {
     }
     set names [lmap output [dict get $stages $cell_name] { get_full_name $output }]
     puts $fh "stage\t$cell_name\t[get_property $cell ref_name]\t[join $names ,]\t$data_source"
+  }
+
+  # A stage must be cleared by the root, so that its Q is 0 in reset. A set
+  # pin from the root would leave the unit released.
+  foreach cell_name [dict keys $stages] {
+    set cell [get_cells -of_objects [lindex [dict get $stages $cell_name] 0]]
+    foreach pin [get_pins -of_objects $cell -filter "direction==input"] {
+      set name [get_full_name $pin]
+      if { [dict exists $origin $name] && [lsearch -exact [dict get $origin $name] $root] >= 0
+           && ![string match "*RESET*" [get_property $pin lib_pin_name]] } {
+        puts $fh "preset\t$cell_name\t$name"
+      }
+    }
   }
 
   # Cells between each source and its reset pins. An input of such a cell
@@ -568,6 +584,38 @@ proc write_reset_timing { path report margin unit } {
   }
   foreach from $held {
     unset_case_analysis $from
+  }
+
+  # And released: with every source at its released value each pin must be
+  # at its inactive level, or the unit never leaves reset
+  foreach {label from} $outputs {
+    set value 1
+    if { $label ne $root && [string match "*N" [get_property $from lib_pin_name]] } {
+      set value 0
+    }
+    set_case_analysis $value $from
+  }
+  foreach pin $timed {
+    set inactive 0
+    if { [string match "*B" [get_property $pin lib_pin_name]]
+         || [string match "*N" [get_property $pin lib_pin_name]] } {
+      set inactive 1
+    }
+    set value [sta::pin_sim_logic_value $pin]
+    if { $value ne $inactive } {
+      set name [get_full_name $pin]
+      puts $fh "release\t$name\t[lindex [dict get $origin $name] 0]\t$value\t$inactive"
+    }
+  }
+  foreach from $held {
+    unset_case_analysis $from
+  }
+
+  # Pins behind each stage, for the check that a stage resets its own unit
+  dict for {cell_name pins} $behind_ends {
+    foreach pin $pins {
+      puts $fh "behind\t$cell_name\t[get_full_name $pin]"
+    }
   }
 
   # Ideal nets, every reference is timed before any value is assigned

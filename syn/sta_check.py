@@ -352,8 +352,8 @@ def load_reset(path):
     if not os.path.isfile(path):
         raise ReportError(f"missing report {path}")
     report = {"margin": None, "root": None, "counts": {}, "stages": [], "models": [],
-              "other": [], "second": [], "two": [], "sense": [], "data": [], "cell": [],
-              "checks": []}
+              "other": [], "second": [], "two": [], "sense": [], "release": [],
+              "preset": [], "behind": [], "data": [], "cell": [], "checks": []}
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, 1):
             fields = raw.rstrip("\n").split("\t")
@@ -373,8 +373,10 @@ def load_reset(path):
                 report["models"].append(rest)
             elif kind in ("other", "two") and len(rest) == 2:
                 report[kind].append(rest)
-            elif kind == "sense" and len(rest) == 4:
-                report["sense"].append(rest)
+            elif kind in ("sense", "release") and len(rest) == 4:
+                report[kind].append(rest)
+            elif kind in ("preset", "behind") and len(rest) == 2:
+                report[kind].append(rest)
             elif kind == "second" and len(rest) == 3:
                 report["second"].append(rest)
             elif kind == "data" and len(rest) == 1:
@@ -431,6 +433,45 @@ def check_group(corner, report, kind, group, where, margin):
     print(f"{corner} removal at {checked:,} reset pins {where}: worst {worst['worst']:.3f} ns "
           f"at {worst['endpoint']}, {below_zero:,} below 0 ns (listed, no rule before "
           f"placement)")
+    return failures
+
+
+def unit_instance(name, hierarchy):
+    """Instance path of the unit that holds a cell or pin, None outside"""
+    parts = name.split("/")
+    for depth in range(1, len(parts)):
+        prefix = "/".join(parts[:depth])
+        if hierarchy.get(prefix) in UNITS:
+            return prefix
+    return None
+
+
+def own_unit(out_dir, corner, report):
+    """At the top, a stage lies in a unit and resets only pins of that unit"""
+    stages = {row[0] for row in report["stages"]}
+    behind = {}
+    for cell, pin in report["behind"]:
+        if cell not in stages:
+            raise ReportError(f"{corner}: pins behind {cell}, which is no stage")
+        behind.setdefault(cell, []).append(pin)
+    counted = sum(len(pins) for pins in behind.values())
+    if counted != report["counts"]["behind"]:
+        raise ReportError(f"{corner}: {counted} pins listed behind the stages, "
+                          f"{report['counts']['behind']} counted")
+    if report["root"][0] == "port":
+        return 0
+    hierarchy = load_hierarchy(os.path.join(out_dir, f"{corner}_hier.txt"))
+    failures = 0
+    for cell in sorted(stages):
+        unit = unit_instance(cell, hierarchy)
+        if unit is None:
+            print(f"{corner}   FAIL unit reset stage {cell} lies in no unit")
+            failures += 1
+            continue
+        for pin in behind.get(cell, []):
+            if unit_instance(pin, hierarchy) != unit:
+                print(f"{corner}   FAIL {pin} reset from the stage {cell} of another unit")
+                failures += 1
     return failures
 
 
@@ -504,6 +545,15 @@ def reset_timing(out_dir, corner):
         print(f"{corner}   FAIL {name} reset from {source} with inverted sense, "
               f"{seen} while the source is asserted, {active} expected")
     failures += len(report["sense"])
+    for name, source, seen, inactive in report["release"]:
+        print(f"{corner}   FAIL {name} stays asserted when {source} releases, "
+              f"{seen} where {inactive} is inactive")
+    failures += len(report["release"])
+    for cell, pin in report["preset"]:
+        print(f"{corner}   FAIL unit reset stage {cell} is set, not cleared, by {root} "
+              f"at {pin}")
+    failures += len(report["preset"])
+    failures += own_unit(out_dir, corner, report)
     for name, ref_name, source in report["cell"]:
         print(f"{corner}   {name} ({ref_name}) between {source} and the reset pins")
     for name in report["data"]:

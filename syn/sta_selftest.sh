@@ -163,6 +163,21 @@ run_case stage_qn 2 "$empty" \
 run_case stage_q_inverted 2 "$empty" \
   "FAIL u_reg/reg_run_reg/RESET_B reset from u_reg/$stage/Q with inverted sense, 1 while the source is asserted, 0 expected$" \
   rst_sync.v sch.v reg_stage_q_inv.v pk.v wr.v top.v
+run_case stage_set 2 "$empty" \
+  "FAIL unit reset stage u_reg/$stage is set, not cleared, by u_rst_sync at u_reg/$stage/SET_B$" \
+  rst_sync.v sch.v reg_stage_set.v pk.v wr.v top.v
+run_case stage_held 2 "$empty" \
+  "FAIL u_reg/reg_run_reg/RESET_B stays asserted when u_reg/$stage/Q releases, 0 where 1 is inactive$" \
+  rst_sync.v sch.v reg_stage_held.v pk.v wr.v top.v
+run_case stage_latch 2 "$empty" \
+  "FAIL u_reg/reg_run_reg/RESET_B reset from u_reg/$stage/Q, not from u_rst_sync or a unit reset stage$" \
+  rst_sync.v sch.v reg_stage_latch.v pk.v wr.v top.v
+run_case stage_cross 2 "$empty" \
+  "FAIL u_sch/sch_busy_r_reg/RESET_B reset from the stage u_reg/$stage of another unit$" \
+  rst_sync.v sch.v reg_stage_export.v pk.v wr.v top_stage_cross.v
+run_case stage_glue 2 "$empty" \
+  "FAIL unit reset stage glue_stage_reg lies in no unit$" \
+  rst_sync.v sch.v reg.v pk.v wr.v top_stage_glue.v
 run_case stage_chain 2 "$empty" \
   "FAIL u_reg/reg_run_reg/RESET_B reset from u_reg/u_rst_again_rst_stage_r_reg[^,]*, a second stage behind u_reg/$stage\b" \
   rst_sync.v sch.v reg_stage_chain.v pk.v wr.v top.v
