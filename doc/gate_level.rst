@@ -223,6 +223,9 @@ STATUS.SWEEP high in a read ending on edge 1,027 and low in one ending on
 edge 1,030, as Interface Specification, section 3.1, gives them. The same
 runs on the netlist of commit 4517482, before the unit reset stages,
 passed with 1,037 and 8,769 cycles and the earlier reset edges.
+``make gls-frames GLS_SEED=2`` on the netlist of commit 6125930 passed as
+well, with every record of both frames bit-exact in 8,770 cycles
+(1,155 s).
 
 4.1 Unknowns from the Feedback Memories
 ---------------------------------------

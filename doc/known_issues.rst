@@ -183,23 +183,11 @@ K13   The gate-level frames test passes only with random start values.
       the 82,926 flip-flops without reset and every SRAM word of the frames
       test from random values, as the RTL run does, and then passes with
       every record bit-exact (Gate-Level Simulation, section 3.1), on
-      that netlist and on the netlist of commit 6125930. Only seed 1 of
-      these start values has run, and the reset test still starts from
-      X. The frames test has not been run from X on the netlist of commit
+      that netlist and on the netlist of commit 6125930. Seeds 1 and 2
+      of these start values have run on the netlist of commit 6125930
+      and seed 1 on the earlier one, and the reset test still starts
+      from X. The frames test has not been run from X on the netlist of commit
       6125930.
-K14   ``make check-seeds`` has not run on the bench of the final commit.
-      It passed on commit ff43497 (271 passed, 0 failed, 3 known failures
-      with their signatures, 92 minutes), whose RTL is the final RTL. The
-      bench changes after it (``run_frames`` counting checked frame
-      records, the set-up of ``top.ports_clr_sat`` and
-      ``top.ports_clr_rdrop``, six new port cases) ran with seeds 1 and 2
-      on the cases they touch: every ``top.ports_*`` case, ``top.ring_full``
-      and ``top.stat_saturate`` passed (``make test`` with ``SEEDS="1 2"``
-      on commit f6bf753), and ``.ci/run`` on a fresh clone of commit
-      f7fdbb3 passed with seed 1 of every case (340 passed, 0 failed).
-      Seed 2 of the other top-level cases has not run with the new
-      ``run_frames``, which leaves a case without dropped records as it
-      was.
 ===== ======================================================================
 
 2 Limitations

@@ -430,9 +430,10 @@ unit. After the reports of section 3, ``make sta`` turns on recovery and
 removal checks and times both parts at both corners.
 
 The tree is traced from its root, the output flip-flop of
-``mdt_rst_sync``. A unit reset stage is a flip-flop on ``clk`` whose
-asynchronous pin is reached from the root and whose output reaches other
-asynchronous pins. The rules of the following table apply to every
+``mdt_rst_sync``. A unit reset stage is an edge-triggered flip-flop on
+``clk`` whose asynchronous pin is reached from the root and whose output
+reaches other asynchronous pins. A latch in that place is no stage, so the
+pins behind it fail. The rules of the following table apply to every
 asynchronous pin of a clocked register.
 
 =================================== =========================================
@@ -446,10 +447,17 @@ source of each reset pin            the root directly (the stages among
                                     so does a pin behind two stages in a row
                                     or with two sources
 stage data input                    tied high, any other driver fails
+stage reset                         the root reaches a clear pin of the stage
+                                    (``RESET_B``), a set pin fails
+stage unit                          at the top the stage lies in a unit and
+                                    every pin behind it in the same unit
+                                    instance, any other fails
 sense                               with the root and every stage output held
                                     at its asserted value (0 on ``Q``, 1 on
                                     ``Q_N``), each pin they drive is at its
-                                    active level, any other value fails
+                                    active level, and with them held at the
+                                    released value each pin is at its
+                                    inactive level, any other value fails
 recovery at every reset pin         slack at least ``STA_MARGIN`` (3 ns) at
                                     both corners, from the root to the pins
                                     it reaches and from each stage to the
@@ -473,7 +481,8 @@ synchronizer output and every stage output are given the clock-to-output
 delay and output transition of the synchronizer's first flip-flop, which is
 the same cell driving one flip-flop input. A stage of another lib cell
 takes the flip-flop of its own lib cell with the smallest load in the
-design, and the check stops if there is none. No net has a wire delay
+design, and the check stops if there is none. That flip-flop can be the
+stage itself, whose loaded output then gives a pessimistic figure. No net has a wire delay
 because no parasitics are read. OpenSTA ignores ``set_ideal_network``, so
 the values are set with ``set_assigned_delay`` and
 ``set_assigned_transition``. A cell between a source and its reset pins
@@ -496,6 +505,13 @@ inputs of section 3.2 are not checked in such a run, because their drivers
 lie outside the netlist, and the false path from ``rst_n`` of section 3.1
 belongs to the top only. A layout block of the transforms, whose top module
 has another name, is refused.
+
+The check takes one driver on each net, as ``make elab`` requires of the
+RTL, and follows a driver back only through buffers and inverters, so a
+longer chain of them stops the target. A stage must have every data input
+at 1, so a scan flip-flop with its scan enable tied low would fail, and the
+design has none. A stage clocked through logic is accepted like one on
+``clk``.
 
 The check does not cover the reset trees themselves: their insertion delay
 and transition, their skew against the clock tree and removal with both
@@ -556,6 +572,15 @@ stage_qn          ``mdt_reg`` reset straight from ``Q_N`` of
                   its stage                                   fail
 stage_q_inverted  ``mdt_reg`` reset from ``Q`` of its stage
                   through an inverter                         fail
+stage_set         the stage set, not cleared, by the
+                  synchronizer (``sg13g2_sdfbbp_1``)          fail
+stage_held        a reset pin from an AND of the stage output
+                  and its inverse, never released             fail
+stage_latch       a latch (``sg13g2_dlhr_1``) in place of the
+                  stage                                       fail
+stage_cross       ``mdt_sch`` reset from the stage of
+                  ``mdt_reg``                                 fail
+stage_glue        a stage in ``mdt_top`` outside every unit   fail
 stage_chain       two stages in a row in ``mdt_reg``          fail
 stage_data        stage D from a gate of two ports            fail
 stage_low         stage D from a tie-low cell                 fail
@@ -713,8 +738,9 @@ accepted inverters it failed on this bit alone.
 -----------------------------
 
 The following table gives ``make sta`` with the checks of sections 3.1 to
-3.3 on the netlist of section 2.5, whose RTL is the present RTL. Slacks are
-in ns. The target took 95 s for both corners, its self-test included.
+3.3 on the netlist of section 2.5, whose RTL is the present RTL, with the
+checks of commit 78fc202. Slacks are in ns. The target took 98 s for both
+corners, its self-test included.
 
 ======================================= ================ ================
 Figure                                  Slow             Fast
@@ -765,7 +791,7 @@ wire.
 
 The following table gives two unit runs of ``make sta`` with ``MDT_UNIT``
 set, each on the netlist of ``make synth`` for that unit alone at commit
-6125930, timed with the checks of commit 58e0e2f. Slacks are in ns, slow
+6125930, timed with the checks of commit 78fc202. Slacks are in ns, slow
 corner first. Both runs pass every check.
 
 =========== =========== ============== ============== ==============
