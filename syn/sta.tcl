@@ -308,6 +308,37 @@ proc reset_checks { kind delay group source from ends margin } {
             [llength $paths] [get_property $worst slack] $endpoint $below_margin $below_zero]
 }
 
+# Level of every timed reset pin with each source output held at the
+# value of the reset asserted (0) or released (1). Q_N of a stage holds the
+# inverse. A pin whose level differs from the expected one is written as a
+# row of the given kind.
+proc write_reset_levels { fh kind released outputs root timed origin } {
+  set held {}
+  foreach {label from} $outputs {
+    set value $released
+    if { $label ne $root && [string match "*N" [get_property $from lib_pin_name]] } {
+      set value [expr { 1 - $released }]
+    }
+    set_case_analysis $value $from
+    lappend held $from
+  }
+  foreach pin $timed {
+    set expected $released
+    if { ![string match "*B" [get_property $pin lib_pin_name]]
+         && ![string match "*N" [get_property $pin lib_pin_name]] } {
+      set expected [expr { 1 - $released }]
+    }
+    set value [sta::pin_sim_logic_value $pin]
+    if { $value ne $expected } {
+      set name [get_full_name $pin]
+      puts $fh "$kind\t$name\t[lindex [dict get $origin $name] 0]\t$value\t$expected"
+    }
+  }
+  foreach from $held {
+    unset_case_analysis $from
+  }
+}
+
 # Root of the reset tree: the output flip-flop of the synchronizer at the
 # top, the rst_n port in a unit run
 proc reset_root { fh unit } {
@@ -557,59 +588,13 @@ proc write_reset_timing { path report margin unit } {
     puts $fh "async\t$kind\t[dict get $counts $kind]"
   }
 
-  # Sense of every timed pin: with each source held at its asserted value,
-  # the pins it drives must be asserted too. An inverted path would release
-  # a unit while its source still holds it in reset.
-  set held {}
-  foreach {label from} $outputs {
-    set value 0
-    if { $label ne $root && [string match "*N" [get_property $from lib_pin_name]] } {
-      set value 1
-    }
-    set_case_analysis $value $from
-    lappend held $from
-  }
+  # Sense of every timed pin. With each source held asserted the pins it
+  # drives must be asserted, and with each source released they must be
+  # released: an inverted path would free a unit while its source still
+  # holds it in reset, and a pin that never releases keeps the unit in reset.
   set timed [concat $direct_ends {*}[dict values $behind_ends]]
-  foreach pin $timed {
-    set active 1
-    if { [string match "*B" [get_property $pin lib_pin_name]]
-         || [string match "*N" [get_property $pin lib_pin_name]] } {
-      set active 0
-    }
-    set value [sta::pin_sim_logic_value $pin]
-    if { $value ne $active } {
-      set name [get_full_name $pin]
-      puts $fh "sense\t$name\t[lindex [dict get $origin $name] 0]\t$value\t$active"
-    }
-  }
-  foreach from $held {
-    unset_case_analysis $from
-  }
-
-  # And released: with every source at its released value each pin must be
-  # at its inactive level, or the unit never leaves reset
-  foreach {label from} $outputs {
-    set value 1
-    if { $label ne $root && [string match "*N" [get_property $from lib_pin_name]] } {
-      set value 0
-    }
-    set_case_analysis $value $from
-  }
-  foreach pin $timed {
-    set inactive 0
-    if { [string match "*B" [get_property $pin lib_pin_name]]
-         || [string match "*N" [get_property $pin lib_pin_name]] } {
-      set inactive 1
-    }
-    set value [sta::pin_sim_logic_value $pin]
-    if { $value ne $inactive } {
-      set name [get_full_name $pin]
-      puts $fh "release\t$name\t[lindex [dict get $origin $name] 0]\t$value\t$inactive"
-    }
-  }
-  foreach from $held {
-    unset_case_analysis $from
-  }
+  write_reset_levels $fh sense 0 $outputs $root $timed $origin
+  write_reset_levels $fh release 1 $outputs $root $timed $origin
 
   # Pins behind each stage, for the check that a stage resets its own unit
   dict for {cell_name pins} $behind_ends {
