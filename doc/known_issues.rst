@@ -156,17 +156,17 @@ K9    The feedback delays of 32 and 64 samples of the transforms are still
       would add two cycles of latency each. Moving them needs a smaller macro rule in the
       wrapper and is not done. The bit counts follow from the sample
       widths, and no make target reports the area of these delays alone.
-K10   The check run on two cores has not been timed again since commit
-      f7fdbb3. On that commit ``.ci/run`` on a fresh clone under
-      ``taskset -c 0,1`` took 82 minutes against the 100 allowed, with the
-      other cores busy with layout runs and other simulations (84 minutes
-      on commit ff43497 and 95 minutes on commit 214709d). On eight
-      otherwise idle cores ``.ci/run`` on a fresh clone of commit ac1429a
-      took 22.5 minutes (1,350 s in ``make check``), within the aim of half
-      an hour, and ended with 340 passed, 0 failed and the 11 listed known
-      failures, with coverage passed, 30 mutants killed and one waived.
-      The commits after ac1429a, which add a reset stage to every unit and
-      the reset port cases, have not been timed on either machine.
+K10   The check run on two cores is close to its limit. On a fresh clone
+      of commit 1669afe ``.ci/run`` under ``taskset -c 0,1`` took 96
+      minutes (5,766 s in ``make check``) against the 100 allowed and
+      ended with 345 passed, 0 failed, with another check run on the
+      other six cores for its first 33 minutes. The same check
+      took 82 minutes on commit f7fdbb3, with the other cores busy with
+      layout runs. The top-level cases take most of it (5,757 s in the
+      test step). On six cores (``taskset -c 2-7``) ``.ci/run`` on commit
+      b6968cd took 35.5 minutes beside the two-core run, and on eight
+      idle cores 22.5 minutes on commit ac1429a, against the aim of half
+      an hour.
 K13   The gate-level frames test passes only with random start values.
       On the netlist of commit 4517482 (``make synth``, 839,777 cells) the
       frames test of ``make gls`` started from X stops at cycle 2,494

@@ -96,14 +96,16 @@ cases that its unit's rows list. Every Verilated bench is compiled through
 ccache with its cache in the build folder, so a mutant compiles little more
 than the C++ that its fault changes. CI allows 100 minutes on two cores
 (`taskset -c 0,1 bash .ci/run`), and the aim is half an hour on eight.
-On eight otherwise idle cores, `.ci/run` on a fresh clone of commit
-ac1429a took 22.5 minutes, 1,350 s of them in `make check`, and ended with
-340 passed, 0 failed, the 11 listed known failures reported with their
-matched failure lines and not counted. Coverage passed, 30 mutants were
-killed and one is waived. The two-core run has not been timed again since
-commit f7fdbb3, on which `.ci/run` under `taskset -c 0,1` took 82 minutes
-(4,940 s) with 340 passed and 0 failed, and the later commits have not been
-timed on either machine (known issue K10).
+Under `taskset -c 0,1`, `.ci/run` on a fresh clone of commit 1669afe took
+96 minutes (5,766 s in `make check`) against the 100 allowed, with another
+check run on the other six cores for its first 33 minutes, and ended with
+345 passed, 0 failed. On commit b6968cd, `.ci/run` under `taskset -c 2-7`
+(six cores) beside that run took 35.5 minutes (2,126 s in `make check`)
+and ended with 345 passed, 0 failed, the 11 listed known failures reported
+with their matched failure lines and not counted. Coverage passed, 30
+mutants were killed and one is waived. The commits between them change
+only the timing checks of `make sta`, their self-test cases and documents
+(known issue K10).
 
 The following table lists the make targets.
 
@@ -153,13 +155,13 @@ RTL is the present RTL. The layout row names the commit of each run.
 | Events lost at 16 channels, one event per 4 cycles each with 4-event bursts, all on one bin | none | none in the `hst` cases at the specified rate and in `top.rate_burst` (1,920 events a frame on each of the 16 channels). Seed 1 on commit 955dc2c (release RTL), seeds 3 to 6 on commit 590c61c (`top.rate_burst`) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
 | Histogram totals against accepted events | equal exactly | every bin read equals the scoreboard's count of accepted events in every `hst` case, and CH_RATE of every channel equals the 1,920 events sent a frame in `top.rate_burst`. Seed 1 on commit 955dc2c (release RTL) and seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef | `make test-hst`, `make run-top.rate_burst` |
 | Range within 1/16 bin of the float model, detections at peak SNR of 10 or more, misses printed | at least 99 % of detections | PULSE: 100 % in every top-level case (2,048-bin FIRST_PHOTON 100 of 100, 512-bin 131 of 131, seeds 3 to 6, commit 590c61c). Peak unit 384 of 384 (commits a8f2cf7 and 955dc2c). CODED lane model 150 of 150 (commit fc947cd). CODED top level 93.5 % to 98.4 % with 0/1 and +-A codes of equal chips (seeds 1 and 2 in `.ci/run` on commits 1205d3a and 9ac81ef), 98.4 % to 100 % with zero-sum templates of balanced codes (four of eight cases below 99 %, seeds 1 and 2, commit fc552d5) and 99.5 % with chips of random height (commit 590c61c). Every CODED miss is a selection that the chain's error bound can turn, none a flat top or other (known issue K8). The same figures with seed 1 on the RTL of this release; rounding to the grid of exact values was worked out and is not built, because the chain's error is above half the grid in every miss (Transforms datasheet, section 7.2) | `make test-top`, `make test-pk`, `make test-lmodel` |
-| Code coverage of the shipped RTL | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 99.5 % of lines (1,868 of 1,877), 99.7 % of branches (1,242 of 1,246), every cover point hit, from 330 coverage files of 305 cases (seed 1, and seeds 1 and 2 of the 25 CODED top-level cases), the eleven listed known failures included with their matched failure lines (`.ci/run` under `taskset -c 0,1` on a fresh clone of commit f7fdbb3) | `make check` (instrumented runs, then `make coverage-report`) |
-| Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by its case in `dv/mutants/cases.tsv` after that case passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` under `taskset -c 0,1` on a fresh clone of commit f7fdbb3, and the same on 214709d and ff43497) | `make mutants` |
+| Code coverage of the shipped RTL | 90 % of lines and of branches, every exclusion with a reason, every cover point of the test plan | 99.5 % of lines (1,873 of 1,882), 99.7 % of branches (1,248 of 1,252), every cover point hit, from 335 coverage files of 310 cases (seed 1, and seeds 1 and 2 of the 25 CODED top-level cases), the eleven listed known failures included with their matched failure lines (`.ci/run` on a fresh clone of commit b6968cd, and the same on 1669afe under `taskset -c 0,1`) | `make check` (instrumented runs, then `make coverage-report`) |
+| Mutants, one-line RTL faults (deliberate test bugs) | 30 faults, each caught by its test or proved equivalent, at most two waived | 35 rows, of which 4 are retired and 31 run: 30 killed, each by its case in `dv/mutants/cases.tsv` after that case passed on the unmutated unit, and 1 (M16) waived as proved equivalent on its mutated copy (`.ci/run` on fresh clones of commits b6968cd and 1669afe) | `make mutants` |
 | Synthesis, IHP SG13G2 | none | 838,124 cells, 97,079 flip-flops, 20.66 mm2 with 7.82 mm2 of SRAM macros (commit 6125930, the present RTL; 839,777 cells on commit 4517482 before the unit reset stages) | `make synth`, `make synth-report` |
 | Setup slack of register paths before placement, 80 MHz | 3 ns (margin before placement, Synthesis and Timing, section 3) | 3.707 ns slow corner, 9.015 ns fast corner, no register path under 3 ns. Worst port path 1.827 ns (penable to pslverr). No untimed path apart from the waived SRAM test inputs, the flop-input checks of `mdt_reg` and `mdt_wr` pass. Reset tree: the synchronizer drives the 18 unit reset stages and nothing else, the 14,133 reset pins behind them each have one stage as their source, recovery 11.806 ns worst at both parts (slow corner), removal 0.157 ns slow and -0.083 ns fast (listed, no rule before placement). Commit 6125930 with the checks of commit 78fc202 (Synthesis and Timing, sections 3.3 and 3.7) | `make sta` |
 | Layout at 80 MHz, slow and fast corners, separate minimum and maximum delays on every port | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Met: `mdt_xsp` (ff43497, second run, worst setup 0.263 ns and hold 0.166 ns), `mdt_pk` (ff43497, worst setup 0.032 ns on the reset recovery and hold 0.048 ns), `mdt_fir`, `mdt_seq`, `mdt_pil`, `mdt_reg` and `mdt_sch` (ff43497), and all twelve blocks of the transforms: the plan engine `sdf_plan` (915bd48), the control blocks `sdf_ffw_ctl` and `sdf_fiv_ctl` (4565536), the feedback stages `sdf_ffw_bf6`, `sdf_ffw_bf9` and `sdf_ffw_bf10` and the twiddle slot `sdf_ffw_tw4` (955dc2c), and `sdf_fiv_bf6`, `sdf_fiv_bf10` (second run), `sdf_ffw_tw3`, `sdf_fiv_tw3` and `sdf_fiv_tw4` (cc60fb4), whose RTL has changed since only by the signal renames that `make equiv-names` proves equivalent; worst setup 0.170 ns and worst hold 0.115 ns of these runs. The RTL of every unit has since gained its local reset stage (commit c79f218) and `mdt_reg` the STATUS.RUNNING hold of a RUN taken in the sweep, and the units above were not laid out again. Met on commit c79f218, the first with the unit reset stages: `mdt_wr` (sixth run, worst setup 0.026 ns and hold 0.218 ns, 20,820 cells; its fourth run on 6a198d8 had missed setup by 0.144 ns and hold by 0.339 ns). Missed: `mdt_tdc`, listed after three runs: every net routed, no DRC violation, hold met, setup -0.111 ns at the slow corner on the input path from `seq_acq` (third run, c79f218, with the unit reset stage, whose recovery meets by 6.84 ns; the first two runs, 1e4b2ae and 4189a80, missed by 0.489 ns and 0.143 ns on the recovery of the unit reset). `mdt_hst`: the first two runs missed by 1.793 ns and 1.051 ns on the recovery of the unit reset, the third (c79f218) was stopped in detailed routing after -1.93 ns on the combinational drain status path after global routing, and the fourth run on the registered drain status (ec48143), listed after four runs, routes every net without a DRC violation, meets hold and the reset recovery and misses setup by 0.798 ns at the slow corner on the input path from `tdc_hst_valid` (Layout, section 6, known issue K6) | `make pnr`, `make pnr-report` |
 | Gate-level simulation, netlist of `make synth` | one top-level test passes, and started from X in Icarus every control output is known after reset | Reset from X passes, and the PULSE and CODED frames pass with every record bit-exact, with the 82,926 flip-flops without reset and the SRAM words starting from random values of seed 1 as in the RTL run (netlist of commit 6125930, the present RTL, bench of commit ad14c66, 1,529 s; Gate-Level Simulation, sections 3.1 and 4). Started from X, the frames test stopped at cycle 2,494 on X pessimism of the cell models on the netlist of commit 4517482 and has not been run from X since (known issue K13) | `make gls` |
-| Check run, `make check` through `.ci/run` | at most 100 minutes on two cores, aim of half an hour on eight | 82 minutes (4,940 s) under `taskset -c 0,1` on a fresh clone of commit f7fdbb3, 340 passed, 0 failed, and 84 minutes (5,063 s) on commit ff43497. The landing check of commit ff43497 took 23 minutes (1,366 s) on a machine of unrecorded core count. Before the present scheme: 31 minutes on commit 1e4b2ae on an otherwise idle 8-core machine (known issue K10) | `.ci/run` |
+| Check run, `make check` through `.ci/run` | at most 100 minutes on two cores, aim of half an hour on eight | 96 minutes (5,766 s in `make check`) under `taskset -c 0,1` on a fresh clone of commit 1669afe, 345 passed, 0 failed, with another check run on the other cores for its first 33 minutes. 35.5 minutes (2,126 s) under `taskset -c 2-7` on commit b6968cd beside it, 345 passed, 0 failed. Earlier: 82 minutes on two cores (commit f7fdbb3), 22.5 minutes on eight idle cores (commit ac1429a) (known issue K10) | `.ci/run` |
 
 Known issues, including missed targets, are listed in the known-issues
 document in `doc/`.
